@@ -1,0 +1,285 @@
+Olivares-LPM design description
+===============================
+
+The block is seven units and a top, ``olv_lpm``, that only instantiates and
+wires them. Everything runs on one clock. The data path is two units, the
+transmit steering and injector (``olv_lpm_tx``) and the receive path
+(``olv_lpm_rx``). The control units are the register file
+(``olv_lpm_regs``), the activity monitor and timer bank
+(``olv_lpm_activity``), the power-state controller (``olv_lpm_power``), the
+width negotiation engine (``olv_lpm_width``) and the retraining state machine
+(``olv_lpm_retrain``). Shared constants (type codes, field positions, widths,
+states and injector source numbers) live in ``olv_lpm_defs.vh``.
+
+This page explains how the units work together. What is seen at the block's
+ports and registers is in the Olivares-LPM interface specification.
+
+What passes between units
+-------------------------
+
+Every signal below is driven from a flop in its source unit unless the table
+says it is combinational. A pulse is high for one cycle.
+
+Injector requests
+~~~~~~~~~~~~~~~~~
+
+Six sources ask the injector in ``olv_lpm_tx`` for control slots. Each source
+has a request (``src_req[k]``), a 32-bit message (``src_msg``, slice *k*)
+and a grant (``src_grant[k]``). The message carries the type code and
+payload; the injector fills in the slot field and the CRC, and the lane
+number of TRAIN and FTS blocks. A request is a level held until granted, and
+the message must not change while the request is high and ungranted. The
+grant is high in exactly the cycle in which the block is on the lanes. A
+source that holds its request after a grant gets another block in a later
+slot, which is how training sends TRAIN in every slot.
+
+.. list-table:: Sources in priority order
+   :header-rows: 1
+
+   * - Index
+     - Source
+     - Owner
+     - Blocks
+   * - 0
+     - ``MARKER``
+     - width
+     - MARKER
+   * - 1
+     - ``TRAIN``
+     - retrain
+     - TRAIN, CFG
+   * - 2
+     - ``WRESP``
+     - width
+     - WACK, WNAK
+   * - 3
+     - ``PRESP``
+     - power
+     - L1ACK, L1NAK
+   * - 4
+     - ``PREQ``
+     - power
+     - L1REQ, EIDLE, FTS
+   * - 5
+     - ``WREQ``
+     - width
+     - WREQ
+
+The injector grants at most one source per slot, only at a flit boundary.
+Sources other than ``PREQ`` are granted only while ``tx_ctrl_en`` is high,
+which lets the power controller own the lanes during L0s entry and exit. A
+control block goes out on each active lane that is on and reports P0, and a
+lane that is not stays in electrical idle, so training can run with a dead
+lane. A data slot needs every active lane on and in P0.
+
+Transmit control
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``tx_flit_en``
+     - power, tx
+     - A new flit may start. A flit in progress always completes.
+   * - ``tx_ctrl_en``
+     - power, tx
+     - Sources other than ``PREQ`` may be granted.
+   * - ``tx_lane_on``
+     - power, tx
+     - Per lane: the lane carries words. A lane that is off, or whose PHY does
+       not report P0, is held in electrical idle.
+   * - ``tx_train_lanes``
+     - width, tx
+     - Lanes outside the active set that carry TRAIN in every slot (upshift),
+       and the MARKER in a marker slot. This is ``width_tx_wake``.
+   * - ``tx_width_load``, ``tx_width_value``
+     - retrain, tx
+     - Pulse: set the steering width at the next flit boundary.
+   * - ``tx_width``
+     - tx, all
+     - Current steering width. It changes in the cycle after a width load is
+       applied or a MARKER is sent, and the MARKER's new width applies from
+       the slot after the marker.
+   * - ``tx_flit_busy``
+     - tx, power and activity
+     - Some chunks of a flit have been sent and the flit is not complete.
+   * - ``tx_req_pending``
+     - tx, power and activity
+     - Combinational OR of every request other than ``PREQ`` and ``TRAIN``.
+       A pending control block starts an L0s exit.
+
+An on lane outside the active set that is not a training lane carries IDLE,
+which is what a lane in its guard period sends. An active lane with no flit
+and no granted block also carries IDLE.
+
+Receive events and status
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``rx_msg_valid``, ``rx_msg``
+     - rx, control units
+     - Pulse with a control message accepted by the majority rule on the
+       active lanes, IDLE included. It follows its aligned slot by at most
+       2 cycles, in slot order.
+   * - ``rx_data_slot``
+     - rx, retrain and activity
+     - Pulse: a data slot arrived on the active lanes.
+   * - ``rx_ctrl_reject``
+     - rx, regs
+     - Pulse: a control slot failed the majority rule.
+   * - ``rx_lane_train``, ``rx_train_found``
+     - rx, retrain and width
+     - Per-lane pulse: a valid TRAIN arrived on that lane. The found-width
+       field is that of the lowest lane with a pulse.
+   * - ``rx_peer_train``
+     - rx, power
+     - Pulse: a valid TRAIN arrived on an active lane while ``rx_check_en``
+       is high, so the peer has entered retraining.
+   * - ``rx_fault``
+     - rx, power
+     - Pulse, only while ``rx_check_en`` is high: an active lane lost lock or
+       went to electrical idle, the active lanes disagreed on the block type,
+       a control slot fell inside a flit, a control slot failed the vote while
+       armed, or a MARKER arrived unarmed or with a wrong width or tag. From
+       the faulty slot on the receiver delivers nothing until a training
+       deskew succeeds.
+   * - ``rx_drop``
+     - rx, regs and ``ll_rx_drop``
+     - Pulse per flit dropped whole.
+   * - ``rx_check_en``
+     - power, rx
+     - Fault checks on the active lanes are on (L0, receiver not following
+       the peer in L0s).
+   * - ``rx_peer_idle``
+     - power, rx
+     - The peer announced L0s with EIDLE. The receiver expects idle and loss
+       of lock on its active lanes and realigns on the FTS blocks of the exit.
+   * - ``rx_exit_done``
+     - rx, power
+     - Pulse: every active lane has a new FTS offset and the alignment has
+       been moved (later only), so data may follow.
+   * - ``rx_width``
+     - rx, all
+     - Current receive width.
+
+Deskew and marker arming
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The receiver measures the slot offset of every lane from each valid TRAIN or
+FTS that arrives on it. The alignment is one 3-bit register, and a lane's
+delay is the alignment minus the lane's offset, which must be 0, 1 or 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``dsk_train_req``, ``dsk_train_width``
+     - retrain, rx
+     - Pulse: align lanes 0 to *w*-1 afresh from their latest TRAIN offsets.
+       On success the new alignment and receive width apply at once and a
+       halted receiver is released.
+   * - ``dsk_up_req``, ``dsk_up_width``
+     - width, rx
+     - Pulse: find an alignment for lanes 0 to *w*-1 that only moves later.
+       On success it is kept for the marker.
+   * - ``dsk_done``, ``dsk_fit``
+     - rx, retrain and width
+     - Pulse within 2 cycles of a request, with the result.
+   * - ``rx_arm``, ``rx_arm_width``, ``rx_arm_tag``
+     - width, rx
+     - Pulse: expect MARKER with this width and tag.
+   * - ``rx_disarm``
+     - width, rx
+     - Pulse: the marker deadline expired.
+   * - ``rx_armed``
+     - rx, width and regs
+     - The receiver is armed. It is cleared by the marker, by a valid TRAIN
+       on an active lane, or by ``rx_disarm``, and never by a local
+       retraining.
+   * - ``rx_marker_seen``
+     - rx, width
+     - Pulse in the cycle after the marker slot. The new width and alignment
+       apply from the slot after the marker.
+
+Link state, training and width
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``link_state``
+     - power, all
+     - The port's link state register.
+   * - ``train_start``
+     - power, retrain and width
+     - Pulse: enter training. The width engine aborts its negotiation.
+   * - ``train_busy``
+     - retrain, power
+     - Training runs.
+   * - ``train_done``, ``train_fail``
+     - retrain, power and width
+     - Pulse: training ended in L0 or in link-down. With ``train_done`` the
+       retrain unit has loaded the final transmit width in the same cycle.
+   * - ``peer_l0s_cap``, ``peer_x2_cap``
+     - retrain, power and regs
+     - The peer's capabilities from its last CFG.
+   * - ``width_tx_wake``, ``width_rx_wake``
+     - width, power and tx
+     - Lanes woken for an upshift on this end's transmit or receive side.
+   * - ``width_busy``
+     - width, power and regs
+     - A negotiation runs in either role, or the receiver is armed.
+   * - ``tx_l0s_state``, ``rx_l0s``
+     - power, activity and regs
+     - Transmit L0s substate, and the receiver following the peer in L0s.
+
+Activity and timers
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``tx_busy``, ``rx_busy``
+     - top, activity
+     - Combinational activity of each direction: a flit presented or in
+       progress or a control block pending, and a data slot or a non-IDLE
+       message received.
+   * - ``act_tx_l0s_expire``
+     - activity, power
+     - Pulse: the transmit direction was idle in L0 for ``L0S_IDLE`` cycles.
+       Activity in the expiry cycle suppresses the pulse and restarts the
+       count.
+   * - ``act_l1_expire``
+     - activity, power
+     - Pulse: both directions were idle in L0 for ``L1_IDLE`` cycles, with the
+       same rule.
+   * - ``tx_tmr_exit_run``, ``act_tx_exit_expire``
+     - power, activity
+     - While the run level is high the transmit L0s timer counts the exit
+       from zero, and pulses at ``EXIT_TIMEOUT``.
+   * - ``rx_tmr_exit_run``, ``act_rx_exit_expire``
+     - power, activity
+     - The same for the receive L0s timer.
+
+Events
+~~~~~~
+
+The event pulses ``ev_*`` go to the register file, which sets the matching
+``IRQ_STATUS`` bit and counts retrainings and width failures. Drops and
+rejected control slots come straight from ``rx_drop`` and ``rx_ctrl_reject``.
