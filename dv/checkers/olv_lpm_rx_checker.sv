@@ -1,0 +1,208 @@
+// Assertions on the receive path
+
+`include "olv_lpm_defs.vh"
+
+module olv_lpm_rx_checker #(
+    parameter LANE_W = 320
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             m_rx_valid,
+    input logic                             m_rx_ready,
+    input logic [`OLV_NUM_LANES*LANE_W-1:0] m_rx_data,
+    input logic [                      2:0] link_state,
+    input logic                             rx_check_en,
+    input logic                             rx_peer_idle,
+    input logic                             dsk_train_req,
+    input logic                             dsk_up_req,
+    input logic                             dsk_done,
+    input logic                             rx_armed,
+    input logic                             rx_marker_seen,
+    input logic [                      1:0] rx_width,
+    input logic                             rx_msg_valid,
+    input logic                             rx_ctrl_reject,
+    input logic                             rx_exit_done,
+    input logic                             rx_fault,
+    input logic [     2*`OLV_NUM_LANES-1:0] lane_delay,
+    input logic [       `OLV_NUM_LANES-1:0] slot_lock,
+    input logic [       `OLV_NUM_LANES-1:0] slot_eidle,
+    input logic                             slot_empty,
+    input logic                             data_slot,
+    input logic                             ctrl_slot,
+    input logic                             slot_abort,
+    input logic                             vote_abort,
+    input logic                             vote_valid,
+    input logic                             marker_hit,
+    input logic                             train_apply,
+    input logic                             halted,
+    input logic [                      1:0] chunk_count,
+    input logic                             flit_complete,
+    input logic                             flit_mark
+);
+
+  localparam int NUM_LANES = `OLV_NUM_LANES;
+
+  logic [NUM_LANES-1:0] active;
+  logic                 disabled;
+
+  always_comb begin
+    case (rx_width)
+      `OLV_WIDTH_X8: active = 8'hFF;
+      `OLV_WIDTH_X4: active = 8'h0F;
+      `OLV_WIDTH_X2: active = 8'h03;
+      default:       active = 8'h00;
+    endcase
+  end
+
+  assign disabled = (link_state == `OLV_LINK_DISABLED);
+
+  // presented flit held until taken
+  a_valid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rx_valid && !m_rx_ready |=> disabled || (m_rx_valid && $stable(
+      m_rx_data
+  )));
+
+  // nothing presented in reset or DISABLED
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n || disabled |-> !m_rx_valid);
+
+  // a flit is never completed for presentation while halted
+  a_no_complete_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) flit_complete && !flit_mark |-> !halted);
+
+  // while halted only a flit held from before may stay presented
+  a_halted_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) halted && m_rx_valid |-> $past(
+      m_rx_valid && !m_rx_ready
+  ));
+
+  // lane delays stay in the buffer
+  generate
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_delay
+      a_delay_range :
+      assert property (@(posedge clk) disable iff (!rst_n) lane_delay[2*lane+:2] != 2'd3);
+    end
+  endgenerate
+
+  // data only from locked, active, non-idle lanes
+  a_data_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_slot |-> ((slot_lock & active) == active) && ((slot_eidle & active) == '0) &&
+          active != '0);
+
+  a_ctrl_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_slot |-> ((slot_lock & active) == active) && ((slot_eidle & active) == '0));
+
+  // slot classes
+  a_slot_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(data_slot && ctrl_slot) && !((data_slot || ctrl_slot) && (slot_empty || halted)));
+
+  // messages only from control slots
+  a_msg_from_ctrl :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_msg_valid || rx_ctrl_reject |-> $past(
+      vote_valid
+  ) && $past(
+      ctrl_slot, 2
+  ));
+
+  a_msg_or_reject :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rx_msg_valid && rx_ctrl_reject));
+
+  // faults only with checks on
+  a_fault_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_fault |-> $past(
+      rx_check_en
+  ) || $past(
+      rx_check_en, 2
+  ));
+
+  // an abort halts delivery
+  a_abort_halts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slot_abort || vote_abort) && !train_apply |=> halted);
+
+  a_release_on_train :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(halted) |-> $past(train_apply));
+
+  // deskew answers in time
+  a_dsk_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsk_train_req || dsk_up_req |-> ##[1:2] dsk_done);
+
+  // marker clears the armed state
+  a_marker_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) marker_hit |-> rx_armed ##1 rx_marker_seen);
+
+  a_marker_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) marker_hit |-> ctrl_slot);
+
+  // width moves only at training, a marker or DISABLED
+  a_width_change :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_width != $past(
+      rx_width
+  ) |-> $past(
+      train_apply || marker_hit || disabled
+  ));
+
+  // chunk count fits the width
+  a_chunk_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rx_width == `OLV_WIDTH_X8 |-> chunk_count == 2'd0) and
+      (rx_width == `OLV_WIDTH_X4 |-> chunk_count[1] == 1'b0));
+
+  // exit realignment only after the peer went idle
+  a_exit_done :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_exit_done |-> $past(rx_peer_idle));
+
+  // coverage
+  c_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) m_rx_valid && !m_rx_ready);
+  c_marker :
+  cover property (@(posedge clk) disable iff (!rst_n) marker_hit);
+  c_vote_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) vote_abort);
+  c_exit :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_exit_done);
+
+endmodule
+
+bind olv_lpm_rx olv_lpm_rx_checker #(
+    .LANE_W(LANE_W)
+) u_rx_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_rx_valid    (m_rx_valid),
+    .m_rx_ready    (m_rx_ready),
+    .m_rx_data     (m_rx_data),
+    .link_state    (link_state),
+    .rx_check_en   (rx_check_en),
+    .rx_peer_idle  (rx_peer_idle),
+    .dsk_train_req (dsk_train_req),
+    .dsk_up_req    (dsk_up_req),
+    .dsk_done      (dsk_done),
+    .rx_armed      (rx_armed),
+    .rx_marker_seen(rx_marker_seen),
+    .rx_width      (rx_width),
+    .rx_msg_valid  (rx_msg_valid),
+    .rx_ctrl_reject(rx_ctrl_reject),
+    .rx_exit_done  (rx_exit_done),
+    .rx_fault      (rx_fault),
+    .lane_delay    (lane_delay),
+    .slot_lock     (slot_lock),
+    .slot_eidle    (slot_eidle),
+    .slot_empty    (slot_empty),
+    .data_slot     (data_slot),
+    .ctrl_slot     (ctrl_slot),
+    .slot_abort    (slot_abort),
+    .vote_abort    (vote_abort),
+    .vote_valid    (u_decode.vote_valid),
+    .marker_hit    (marker_hit),
+    .train_apply   (train_apply),
+    .halted        (u_decode.halted),
+    .chunk_count   (u_flit.chunk_count),
+    .flit_complete (u_flit.complete),
+    .flit_mark     (u_flit.mark)
+);

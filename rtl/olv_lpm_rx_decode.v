@@ -1,0 +1,336 @@
+// Receive slot decode: slot checks, armed marker, majority vote
+
+`include "olv_lpm_defs.vh"
+
+// Every aligned slot of the active lanes is classed as data, control or
+// ignored, and checked for lane status, block-type agreement and a control
+// slot inside a flit. While armed, the marker is recognised in its own slot by
+// comparing each lane with the expected block. The general vote runs one cycle
+// behind on a registered copy of the slot, so its result, and any lost or bad
+// marker it finds, is known in the cycle after the slot. A failed check halts
+// delivery until a training alignment succeeds.
+module olv_lpm_rx_decode (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    input  wire [                          2:0] link_state,
+    input  wire                                 rx_check_en,
+    input  wire [`OLV_NUM_LANES*`OLV_BLK_W-1:0] slot_block,
+    input  wire [           `OLV_NUM_LANES-1:0] slot_ctrl,
+    input  wire [           `OLV_NUM_LANES-1:0] slot_crc_ok,
+    input  wire [           `OLV_NUM_LANES-1:0] slot_lock,
+    input  wire [           `OLV_NUM_LANES-1:0] slot_eidle,
+    input  wire [                          1:0] rx_width,
+    input  wire [                          2:0] rx_count,
+    input  wire [                          2:0] alignment,
+    input  wire                                 slot_empty,
+    input  wire                                 exit_wait,
+    input  wire                                 train_apply,
+    input  wire                                 flit_partial,
+    input  wire                                 rx_arm,
+    input  wire [                          1:0] rx_arm_width,
+    input  wire [                          1:0] rx_arm_tag,
+    input  wire                                 rx_disarm,
+    output wire                                 data_slot,
+    output wire                                 ctrl_slot,
+    output wire                                 slot_abort,
+    output wire                                 vote_abort,
+    output wire                                 marker_hit,
+    output reg  [                          1:0] armed_width,
+    output reg                                  rx_armed,
+    output reg                                  rx_marker_seen,
+    output reg                                  rx_msg_valid,
+    output reg  [               `OLV_MSG_W-1:0] rx_msg,
+    output reg                                  rx_data_slot,
+    output reg                                  rx_ctrl_reject,
+    output reg                                  rx_peer_train,
+    output reg                                  rx_fault
+);
+
+  localparam NUM_LANES = `OLV_NUM_LANES;
+  localparam BLK_W = `OLV_BLK_W;
+  localparam MSG_W = `OLV_MSG_W;
+  localparam NUM_CANDIDATES = 4;
+  localparam [7:0] TYPE_MARKER = `OLV_BT_MARKER;
+  localparam [7:0] TYPE_TRAIN = `OLV_BT_TRAIN;
+  localparam [7:0] TYPE_FTS = `OLV_BT_FTS;
+
+  // lanes of a width
+  function [NUM_LANES-1:0] width_mask;
+    input [1:0] width;
+    begin
+      case (width)
+        `OLV_WIDTH_X8: width_mask = 8'hFF;
+        `OLV_WIDTH_X4: width_mask = 8'h0F;
+        `OLV_WIDTH_X2: width_mask = 8'h03;
+        default:       width_mask = 8'h00;
+      endcase
+    end
+  endfunction
+
+  // block of this type and lane number, the other fields masked
+  function lane_block;
+    input [BLK_W-1:0] block;
+    input [7:0] block_type;
+    input [2:0] lane;
+    reg [BLK_W-1:0] expected;
+    reg [BLK_W-1:0] care;
+    begin
+      expected = {BLK_W{1'b0}};
+      care = {BLK_W{1'b0}};
+      expected[`OLV_F_TYPE] = block_type;
+      expected[`OLV_F_LANE] = lane;
+      care[`OLV_F_TYPE] = 8'hFF;
+      care[`OLV_F_LANE] = 3'h7;
+      lane_block = (((block ^ expected) & care) == {BLK_W{1'b0}});
+    end
+  endfunction
+
+  // TRAIN or FTS of any lane
+  function per_lane_block;
+    input [MSG_W-1:0] msg;
+    reg [MSG_W-1:0] care;
+    begin
+      care = {MSG_W{1'b0}};
+      care[`OLV_F_TYPE] = 8'hFF;
+      per_lane_block = ((msg & care) == {{(MSG_W - 8) {1'b0}}, TYPE_TRAIN}) ||
+          ((msg & care) == {{(MSG_W - 8) {1'b0}}, TYPE_FTS});
+    end
+  endfunction
+
+  // strictly more than half of the active lanes
+  function majority;
+    input [NUM_LANES-1:0] votes;
+    input [1:0] width;
+    reg [3:0] count;
+    integer lane;
+    begin
+      count = 4'd0;
+      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
+        count = count + {3'd0, votes[lane]};
+      end
+      case (width)
+        `OLV_WIDTH_X8: majority = (count >= 4'd5);
+        `OLV_WIDTH_X4: majority = (count >= 4'd3);
+        `OLV_WIDTH_X2: majority = (count >= 4'd2);
+        default:       majority = 1'b0;
+      endcase
+    end
+  endfunction
+
+  wire                       disabled;
+  reg                        halted;
+  wire [      NUM_LANES-1:0] active_mask;
+
+  // slot checks
+  wire                       slot_considered;
+  wire [      NUM_LANES-1:0] lane_bad;
+  wire                       all_ctrl;
+  wire                       no_ctrl;
+  wire                       slot_good;
+  wire                       inside_flit;
+
+  // armed marker compare
+  reg  [                1:0] armed_tag;
+  wire [                2:0] expected_slot;
+  wire [          MSG_W-1:0] marker_msg;
+  wire [                7:0] marker_crc;
+  wire [          BLK_W-1:0] marker_block;
+  reg  [      NUM_LANES-1:0] marker_match;
+  wire                       marker_found;
+
+  // aligned TRAIN
+  reg  [      NUM_LANES-1:0] lane_train;
+  wire                       any_train;
+
+  // vote stage
+  reg                        vote_valid;
+  reg  [NUM_LANES*MSG_W-1:0] vote_msg;
+  reg  [      NUM_LANES-1:0] vote_crc_ok;
+  reg  [                1:0] vote_width;
+  reg                        vote_armed;
+  reg                        vote_marker_hit;
+  reg                        vote_check_en;
+  reg  [      NUM_LANES-1:0] vote_is_train;
+  reg  [ NUM_CANDIDATES-1:0] vote_accept;
+  reg  [          MSG_W-1:0] vote_winner;
+  wire                       vote_any_accept;
+  wire                       vote_train_slot;
+  wire                       vote_lost_marker;
+  wire                       vote_bad_marker;
+
+  assign disabled = (link_state == `OLV_LINK_DISABLED);
+  assign active_mask = width_mask(rx_width);
+
+  // slot classification
+  assign slot_considered = ~slot_empty & ~exit_wait & ~halted & ~disabled & (active_mask != 8'h00);
+  assign lane_bad = active_mask & (~slot_lock | slot_eidle);
+  assign all_ctrl = ((slot_ctrl & active_mask) == active_mask);
+  assign no_ctrl = ((slot_ctrl & active_mask) == 8'h00);
+  assign slot_good = slot_considered & (lane_bad == 8'h00) & (all_ctrl | no_ctrl);
+  assign inside_flit = slot_good & all_ctrl & flit_partial;
+
+  // an unusable slot halts even with checks off, because it may have held the
+  // marker or a chunk, and skipping it would misassemble the next flits
+  assign slot_abort = (slot_considered & ~slot_good) | inside_flit;
+
+  assign data_slot = slot_good & no_ctrl;
+  assign ctrl_slot = slot_good & all_ctrl & ~inside_flit;
+
+  // expected marker block
+  assign expected_slot = rx_count - alignment;
+  assign marker_msg = {{(MSG_W - 15) {1'b0}}, armed_tag, armed_width, expected_slot, TYPE_MARKER};
+
+  olv_lpm_crc8 u_marker_crc (
+      .msg(marker_msg),
+      .crc(marker_crc)
+  );
+
+  assign marker_block = {marker_crc, marker_msg};
+
+  always @(*) begin : marker_lanes
+    integer lane;
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
+      marker_match[lane] = (slot_block[BLK_W*lane+:BLK_W] == marker_block);
+    end
+  end
+
+  assign marker_found = rx_armed & ctrl_slot & majority(marker_match & active_mask, rx_width);
+  assign marker_hit   = marker_found & ~vote_abort;
+
+  // aligned TRAIN on an active lane
+  always @(*) begin : train_lanes
+    integer lane;
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
+      lane_train[lane] = active_mask[lane] & ~slot_empty & slot_lock[lane] & slot_ctrl[lane] &
+          slot_crc_ok[lane] & lane_block(slot_block[BLK_W*lane+:BLK_W], TYPE_TRAIN, lane[2:0]);
+    end
+  end
+
+  assign any_train = |lane_train;
+
+  // vote stage register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vote_valid      <= 1'b0;
+      vote_crc_ok     <= {NUM_LANES{1'b0}};
+      vote_width      <= `OLV_WIDTH_NONE;
+      vote_armed      <= 1'b0;
+      vote_marker_hit <= 1'b0;
+      vote_check_en   <= 1'b0;
+    end else begin
+      vote_valid <= ctrl_slot & ~vote_abort;
+      if (ctrl_slot) begin
+        vote_crc_ok     <= slot_crc_ok & active_mask;
+        vote_width      <= rx_width;
+        vote_armed      <= rx_armed;
+        vote_marker_hit <= marker_hit;
+        vote_check_en   <= rx_check_en;
+      end
+    end
+  end
+
+  // slot messages, not reset
+  always @(posedge clk) begin : vote_capture
+    integer lane;
+    if (ctrl_slot) begin
+      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
+        vote_msg[MSG_W*lane+:MSG_W] <= slot_block[BLK_W*lane+:MSG_W];
+      end
+    end
+  end
+
+  // candidates on lanes 0 to 3 against every lane
+  always @(*) begin : vote_count
+    integer candidate;
+    integer lane;
+    reg [NUM_LANES-1:0] agree;
+    for (candidate = 0; candidate < NUM_CANDIDATES; candidate = candidate + 1) begin
+      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
+        agree[lane] = vote_crc_ok[lane] &
+            (vote_msg[MSG_W*lane+:MSG_W] == vote_msg[MSG_W*candidate+:MSG_W]);
+      end
+      vote_accept[candidate] = vote_crc_ok[candidate] & majority(agree, vote_width);
+    end
+  end
+
+  always @(*) begin : vote_pick
+    integer candidate;
+    vote_winner = vote_msg[MSG_W*(NUM_CANDIDATES-1)+:MSG_W];
+    for (candidate = NUM_CANDIDATES - 2; candidate >= 0; candidate = candidate - 1) begin
+      if (vote_accept[candidate]) begin
+        vote_winner = vote_msg[MSG_W*candidate+:MSG_W];
+      end
+    end
+  end
+
+  always @(*) begin : vote_train
+    integer lane;
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
+      vote_is_train[lane] = vote_crc_ok[lane] & per_lane_block(vote_msg[MSG_W*lane+:MSG_W]);
+    end
+  end
+
+  // TRAIN and FTS are per-lane blocks and take no part in the vote
+  assign vote_train_slot = |vote_is_train;
+  assign vote_any_accept = |vote_accept;
+  assign vote_lost_marker = vote_valid & ~vote_train_slot & vote_armed & ~vote_any_accept;
+  assign vote_bad_marker  = vote_valid & ~vote_train_slot & vote_any_accept & ~vote_marker_hit &
+      (vote_winner[`OLV_F_TYPE] == TYPE_MARKER);
+  assign vote_abort = vote_lost_marker | vote_bad_marker;
+
+  // halt and fault
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      halted   <= 1'b1;
+      rx_fault <= 1'b0;
+    end else begin
+      rx_fault <= ((slot_abort & rx_check_en) | (vote_abort & vote_check_en)) & ~disabled;
+      if (disabled) begin
+        halted <= 1'b1;
+      end else if (train_apply) begin
+        halted <= 1'b0;
+      end else if (slot_abort | vote_abort) begin
+        halted <= 1'b1;
+      end
+    end
+  end
+
+  // armed state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_armed    <= 1'b0;
+      armed_width <= `OLV_WIDTH_NONE;
+      armed_tag   <= 2'd0;
+    end else if (rx_arm) begin
+      rx_armed    <= 1'b1;
+      armed_width <= rx_arm_width;
+      armed_tag   <= rx_arm_tag;
+    end else if (disabled | rx_disarm | marker_hit | any_train) begin
+      rx_armed <= 1'b0;
+    end
+  end
+
+  // events
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_marker_seen <= 1'b0;
+      rx_msg_valid   <= 1'b0;
+      rx_data_slot   <= 1'b0;
+      rx_ctrl_reject <= 1'b0;
+      rx_peer_train  <= 1'b0;
+    end else begin
+      rx_marker_seen <= marker_hit;
+      rx_msg_valid   <= vote_valid & ~vote_train_slot & vote_any_accept & ~vote_bad_marker;
+      rx_data_slot   <= data_slot & ~vote_abort;
+      rx_ctrl_reject <= vote_valid & ~vote_train_slot & ~vote_any_accept;
+      rx_peer_train  <= any_train & rx_check_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vote_valid) begin
+      rx_msg <= vote_winner;
+    end
+  end
+
+endmodule
