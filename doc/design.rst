@@ -156,8 +156,9 @@ Receive events and status
      - Pulse per flit dropped whole.
    * - ``rx_check_en``
      - power, rx
-     - Fault checks on the active lanes are on (L0, receiver not following
-       the peer in L0s).
+     - Fault checks on the active lanes are on (L0 and L1_ENTRY with the
+       receiver not following the peer in L0s and, in L1_ENTRY, no EIDLE
+       from the peer yet, and a requested training until the peer's TRAIN).
    * - ``rx_peer_idle``
      - power, rx
      - The peer announced L0s with EIDLE. The receiver expects idle and loss
@@ -234,7 +235,7 @@ Link state, training and width
      - Pulse: training ended in L0 or in link-down. With ``train_done`` the
        retrain unit has loaded the final transmit width in the same cycle.
    * - ``peer_l0s_cap``, ``peer_x2_cap``
-     - retrain, power and regs
+     - retrain, power, width and regs
      - The peer's capabilities from its last CFG.
    * - ``width_tx_wake``, ``width_rx_wake``
      - width, power and tx

@@ -295,14 +295,15 @@ used.
    * - TRAIN
      - 0x99
      - 13:11 lane number, 15:14 sender's receive width found (0 while still
-       searching)
+       searching), 16 sender's training epoch
    * - FTS
      - 0x1E
      - 13:11 lane number
    * - CFG
      - 0xAA
      - 12:11 sender's receive width, 13 ack, 14 sender's receiver can follow
-       L0s, 15 sender supports x2, 16 sender's tie-break
+       L0s, 15 sender supports x2, 16 sender's tie-break, 17 sender's
+       training epoch, 18 echo of the receiver's epoch
    * - WREQ
      - 0x2D
      - 12:11 target width of the sender's transmit direction, 14:13 tag
@@ -431,7 +432,7 @@ All registers are 32 bits wide. Reserved bits read zero and ignore writes.
    * - 0x03C
      - ``MARKER_DEADLINE``
      - RW
-     - 15:0 (8,192)
+     - 15:0 (20,480)
    * - 0x040
      - ``L1_HS_TIMEOUT``
      - RW
@@ -521,3 +522,776 @@ every lane's transmit and receive power-state request is off. The same holds
 in the cycle after reset ends, except that ``s_apb_pready`` follows the APB
 protocol from that cycle on. After reset the link state is DISABLED until
 software sets ``ENABLE``, so timer values can be programmed first.
+
+Operation in L0
+---------------
+
+In L0 the transmitter sends one flit after another on its active lanes and
+sends IDLE in any slot that has neither a flit nor a control block. Control blocks go out in their own slots,
+only between flits, one block per slot. When several are pending the order
+is MARKER, then TRAIN and CFG, then the responses (WACK, WNAK, L1ACK,
+L1NAK), then L1REQ, EIDLE and FTS, and WREQ last. A flit that is presented
+while a control slot is sent waits one slot, which is the only cost of
+control traffic in L0.
+
+The receiver assembles the data slots of its active lanes into flits and
+passes every control block that wins the majority vote to the control
+logic. A control block that arrives in a state where this specification
+gives it no meaning is ignored and has no effect. The only exceptions are
+the receive faults listed under Errors.
+
+Every lane that is not active at either width is requested in P1 in L0,
+unless a width change or a guard period keeps it awake.
+
+Training
+--------
+
+Training brings both directions of the link from nothing to L0 at the widest
+width that works, separately for each direction. Both ends always train
+together, because the TRAIN blocks of one end take the other end into
+training.
+
+Entry
+~~~~~
+
+A port enters training (link state TRAINING, ``IRQ_STATUS`` bit 2, one count
+in ``CNT_RETRAIN``) on any of these:
+
+- ``ENABLE`` is set in DISABLED,
+- ``CMD.RETRAIN`` in L0, L1_ENTRY, L1 or LINK_DOWN,
+- a rising edge of ``ll_retrain_req`` in L0,
+- a receive fault in L0 or L1_ENTRY (see Errors),
+- a valid TRAIN on an active receive lane in L0 or L1_ENTRY, which means
+  the peer is training,
+- a failed L0s exit of the transmitter or the receiver,
+- a wake from L1, and electrical-idle exit from the peer in LINK_DOWN.
+
+``CMD.RETRAIN`` in TRAINING or DISABLED is ignored, and a training that is
+already running is not restarted.
+
+Transmit side
+~~~~~~~~~~~~~
+
+On entry the transmitter completes the flit in progress, then takes no
+more flits (``s_tx_ready`` low) and sets its steering width to x8. Every
+lane is requested in P0, and from then on every slot carries TRAIN on each
+lane that reports P0. Lanes that are not yet in P0 stay in electrical idle,
+so training runs with a dead lane. TRAIN carries the lane number and, in
+its status field, the receive width this end has found, which is 0 while
+the receiver is still searching.
+
+Receive side
+~~~~~~~~~~~~
+
+The receiver tries x8, then x4, then x2 (x8 and x4 in a build without x2).
+Each try lasts at most ``LOCK_TIMEOUT`` cycles. The first try starts in the
+entry cycle and each later one in the cycle after the previous one fails. A
+try at width *w* succeeds when every lane 0 to *w*-1 reports lock, has
+delivered a valid TRAIN since the entry, and the latest TRAIN offsets of
+those lanes fit the 2-entry deskew buffers (their slot offsets span at most
+2). The skew check is made once the lanes are locked and trained, and a
+misfit fails the try at once. A try whose timeout expires before the check
+has passed fails. When the last try fails, the port goes to LINK_DOWN.
+
+On success the width found becomes the receive width, the new alignment
+applies, and the status field of every later TRAIN carries it. From then on
+the receiver assembles data slots and votes control blocks on lanes 0 to
+*w*-1, also while the port is still in configuration.
+
+Until the search succeeds, what the receiver does depends on the cause of
+the training:
+
+- After a receive fault (loss of lock, unexpected electrical idle, framing
+  error, unarmed or wrong marker, failed vote while armed, failed receive
+  L0s exit) the receiver delivers nothing from the faulty slot on. A flit
+  that is partly assembled is dropped whole and reported.
+- After ``CMD.RETRAIN``, ``ll_retrain_req`` or a failed transmit L0s exit,
+  the receive direction may still carry flits. The receiver keeps
+  assembling and voting at its old width and alignment, and keeps its
+  marker check, until the first valid TRAIN on one of its active lanes.
+  Nothing is lost in either direction, because the peer completes its flit
+  in progress before it sends TRAIN. A receive fault in this interval stops
+  delivery as above.
+- After the peer's TRAIN or a wake from L1 there is no flit in flight, and
+  the receiver delivers nothing. The same holds for a receiver that follows
+  the peer in L0s when training starts.
+
+Configuration
+~~~~~~~~~~~~~
+
+Each end keeps a one-bit training epoch, which is 0 after reset and
+toggles at every training entry. It goes out in every TRAIN and CFG. An
+end also remembers the epoch of the latest TRAIN or CFG it has taken from
+the peer in the current training, and sends it back in the echo bit of its
+CFG.
+
+An end keeps sending TRAIN after its own search has succeeded. It starts
+configuration when it has seen, since the entry, either a valid TRAIN from
+the peer with a non-zero status field or a counted CFG from the peer. If neither
+has come within three ``LOCK_TIMEOUT`` periods of its own success, the port
+goes to LINK_DOWN. The wait is long enough because the peer enters training
+before its first TRAIN can reach us, and its own search lasts at most three
+tries.
+
+In configuration the end sends CFG in every slot on every lane in P0, and
+``CFG_TIMEOUT`` runs from the first CFG. A CFG carries the sender's receive
+width, the ack flag, the sender's capabilities (receiver can follow L0s,
+x2 built) and its ``TIE_BREAK``. The ack flag is set from the first CFG
+after a CFG from the peer has been accepted, and stays set.
+
+A received CFG counts only when its echo bit equals the end's own current
+epoch, so it was sent after the peer had seen this training. Any other CFG
+is left over from an earlier training of the peer and is ignored. A
+received CFG is then checked before it is used. If it reports a receive width
+that this build can't transmit (x2 in a build without x2, or none), the
+port never sets its ack flag and goes to LINK_DOWN at once.
+
+The end leaves configuration for L0 when both hold:
+
+- it has accepted a CFG with the ack flag set, or, with its own ack flag
+  already set, an IDLE block or a data slot from the peer,
+- it has sent at least ``CFG_COUNT`` CFG blocks with its ack flag set (a
+  count of 0 is taken as 1).
+
+The second condition keeps the slower end sending acked CFG blocks after it
+has received the acked CFG of the faster end, so the faster end always sees
+the ack. The IDLE or data slot covers the case where every acked CFG of the
+slower end was lost, because the slower end only leaves after the faster
+end's ack.
+
+On leaving, the transmit width is the receive width reported in the peer's
+latest CFG, and the peer's capabilities and tie-break are kept from it
+(``STATUS`` bits 13 and 14). The two directions can settle at different
+widths. The first slot at the new transmit width follows the last CFG. Lanes
+outside the two widths go to P1, transmit lanes through the guard period.
+``ll_link_up`` rises, ``IRQ_STATUS`` bit 0 is set, and the width engine
+starts a width change toward ``TARGET_WIDTH`` if the transmit width differs.
+``CFG_TIMEOUT`` expiring in configuration takes the port to LINK_DOWN.
+
+LINK_DOWN
+~~~~~~~~~
+
+LINK_DOWN sets ``IRQ_STATUS`` bit 1. Every transmit lane is in electrical
+idle and every lane of both directions is requested in P1, with
+electrical-idle detection on. The port leaves LINK_DOWN for training on
+``CMD.RETRAIN``, or on electrical-idle exit of receive lane 0: a cycle with
+``phy_rx_eidle[0]`` low after at least one cycle in LINK_DOWN with it high.
+The edge rule keeps a port from leaving LINK_DOWN while the peer is still
+sending TRAIN from a training that is about to fail.
+
+Width change
+------------
+
+Each end is the initiator for its own transmit direction and the responder
+for its receive direction. The two roles run independently, so a width
+change may run in each direction at once. A change runs only in L0 and
+moves the transmit width toward ``TARGET_WIDTH``.
+
+Initiator
+~~~~~~~~~
+
+The initiator starts a negotiation when the link is in L0, the transmit
+width differs from ``TARGET_WIDTH``, no negotiation of its own runs, no L1
+handshake is in progress at this end (L1_ENTRY), and the target has not
+already failed since the last write of ``TARGET_WIDTH`` or the last
+training. A target that this build does not support (x2 without
+``HAS_X2``, or none), or x2 when the peer's last CFG reported no x2, ends
+at once with result "refused locally", and no request is sent. A
+transmitter in L0s leaves it to send the request.
+
+Every new negotiation takes the next value of a 2-bit tag counter, which is
+0 after reset. The initiator sends WREQ with the target width and the tag
+and starts its response timer when the WREQ is on the lanes. The timer runs
+for ``RESP_TIMEOUT`` cycles on a downshift and ``UPSHIFT_TIMEOUT`` plus
+``RESP_TIMEOUT`` cycles on an upshift. On expiry it sends the same WREQ
+with the same tag again, up to ``RETRY_COUNT`` times, so at most
+``RETRY_COUNT`` + 1 requests go out. When the timer expires after the last
+one, the negotiation ends with result "timed out".
+
+A WACK or WNAK counts only if its tag is that of the running negotiation.
+Any other response, and any response outside a negotiation, is ignored.
+
+- WACK: the initiator asks for a MARKER with the new width and the tag. The
+  MARKER goes out in the first free slot after the flit in progress, on the
+  union of the old and new active lanes, and the steering width changes
+  from the next slot. The result is "done" and ``IRQ_STATUS`` bit 3 is set.
+- WNAK: the negotiation ends with result "refused by WNAK".
+
+A negotiation that ends without a MARKER sets ``IRQ_STATUS`` bit 4, adds
+one to ``CNT_WIDTH_FAIL``, powers down any lane it woke, and leaves the
+transmit width as it was.
+
+On a downshift the lanes that are dropped carry IDLE for the guard period
+of 8 cycles after the MARKER, and then go to electrical idle and P1.
+
+On an upshift the initiator requests P0 on the new lanes when it sends the
+first WREQ. Once a new lane reports P0, it carries TRAIN in every slot
+until the MARKER or the end of the negotiation.
+
+Responder
+~~~~~~~~~
+
+The responder keeps the tag of the last WREQ it handled and the response it
+gave. It handles a WREQ that arrives in L0, or in L1_ENTRY where the L1
+section says so, and ignores one in any other state. When a WREQ arrives:
+
+- With the stored tag and a stored response, the same response is sent
+  again and nothing else changes. In particular a second WACK does not arm
+  the receiver again and does not restart the marker deadline.
+- With the stored tag while the responder is still waiting for new lanes,
+  the WREQ is ignored.
+- With any other tag, the request is new. Whatever the responder was doing
+  for the stored tag ends (the receiver is disarmed and lanes woken for it
+  go back to P1), the new tag is stored, and the request is handled as
+  follows.
+
+A new request for a width this build does not support gets WNAK (reason 1).
+A new request at or below the current receive width gets WACK. A new
+request above it wakes the new lanes (P0) and starts the upshift timer.
+When every new lane reports lock and has delivered a valid TRAIN since the
+wake, the receiver looks for an alignment that moves no lane earlier. If
+one fits, the responder sends WACK. If none fits it sends WNAK (reason 5),
+and if ``UPSHIFT_TIMEOUT`` expires first it sends WNAK (reason 4). After a
+WNAK the new lanes go back to P1.
+
+The grant of the first WACK for a tag arms the receiver with the width and
+tag, and starts the marker deadline. An armed receiver compares every
+control slot with the expected MARKER on each of its current active
+lanes. The MARKER is taken when more than half of those lanes carry it, and
+the new width and alignment apply from the next slot. The copies on new
+lanes of an upshift are not checked. Dropped receive lanes then go to P1.
+
+The receiver stays armed until the MARKER, a valid TRAIN on an active lane,
+expiry of the marker deadline, a new-tag WREQ, or the port going to
+LINK_DOWN or DISABLED. A local training does not disarm it, because the
+peer may already have sent the MARKER. On expiry of
+``MARKER_DEADLINE`` the responder disarms, powers down any new lanes and
+sets ``IRQ_STATUS`` bit 5.
+
+The responder discards its stored tag and response, ends any upshift wait
+and stops the marker deadline whenever its port enters training. The first
+WREQ after a training is therefore always new, even when a reset peer
+starts again from tag 0.
+
+Abort by training
+~~~~~~~~~~~~~~~~~
+
+Training ends a running negotiation with result "aborted by retraining"
+and withdraws any width request not yet granted. A MARKER that was granted
+in the same cycle as the training entry, or before, counts as sent, the
+change is done, and the peer's armed receiver takes it. Lanes woken for the
+negotiation are simply kept awake by training.
+
+L0s
+---
+
+L0s saves power on one transmit direction only. The transmitter enters it
+alone, and the peer's receiver keeps its lanes in P0 and follows.
+
+Entry
+~~~~~
+
+The transmitter enters L0s when its L0s idle timer expires while all these
+hold: ``L0S_EN`` is set, the build has L0s, the peer reported that its
+receiver can follow, the link is in L0, no width negotiation runs and the
+receiver is not armed, no L1 handshake is in progress, and no flit or
+control block is pending. The timer counts cycles without a flit presented,
+a flit in progress or a pending control block, and restarts on any of them.
+Activity in the expiry cycle wins, so nothing is entered.
+
+The transmitter sends EIDLE with target L0s, then IDLE for the guard period
+of 8 cycles, then asserts electrical idle and requests P0s on its active
+lanes. Once the EIDLE request has been raised the entry completes, and a
+flit that arrives meanwhile starts the exit right after.
+
+Exit
+~~~~
+
+A flit presented, or any pending control block, starts the exit. The
+transmitter requests P0 on its active lanes and runs its own L0s timer from
+zero, which is otherwise idle during the exit. When every active lane
+reports P0 it releases electrical idle, sends ``FTS_COUNT`` FTS blocks in
+consecutive slots, and then resumes flits and other control blocks. If the
+timer reaches ``EXIT_TIMEOUT`` before every active lane reports P0, the port
+enters training.
+
+Receiver
+~~~~~~~~
+
+On the peer's EIDLE with target L0s, the receiver follows the peer
+(``STATUS`` bit 10): it stops its fault checks on the active lanes, expects
+electrical idle and loss of lock, and assembles nothing. It leaves this
+state when every active lane has delivered a valid FTS and the alignment
+has been moved, later only, to fit the new offsets. Later FTS blocks of the
+same exit are skipped, and the first data or other control slot is handled
+as in L0.
+
+The receive L0s timer counts the cycles in which the receiver follows the
+peer and lane 0 is out of electrical idle, and restarts from zero whenever
+lane 0 shows electrical idle. When it reaches ``EXIT_TIMEOUT`` the port
+enters training as after a receive fault. The count includes the guard
+period of the entry, which the relations under Timeouts allow for.
+
+A build without L0s never enters L0s and ignores an EIDLE with target L0s.
+
+L1
+--
+
+L1 puts every lane of both directions in P1. It needs both ends idle, no
+width change in either role, and both link layers quiesced.
+
+Request
+~~~~~~~
+
+When the L1 idle timer expires (no flit and no non-IDLE control activity in
+either direction for ``L1_IDLE`` cycles in L0), ``L1_EN`` is set, no
+negotiation runs in either role and the receiver is not armed, the port
+enters L1_ENTRY and raises ``ll_quiesce_req``. A transmitter in L0s leaves
+it first. If the link layer does not assert ``ll_quiesce_ack`` within
+``L1_HS_TIMEOUT`` cycles, the entry is abandoned. Otherwise the port sends
+L1REQ with its ``TIE_BREAK`` and waits up to ``L1_HS_TIMEOUT`` cycles for
+the answer. If both the L1 timer and the L0s timer expire in one cycle, the
+L1 request goes first.
+
+Answer
+~~~~~~
+
+A port in L0 that receives L1REQ answers L1NAK when ``L1_EN`` is clear
+(reason 1), or when a width negotiation runs in either role or its
+receiver is armed (reason 2). Otherwise it enters L1_ENTRY, raises
+``ll_quiesce_req`` and, once ``ll_quiesce_ack`` is high, answers L1ACK. If
+the acknowledgement does not come within ``L1_HS_TIMEOUT`` cycles, it
+answers L1NAK (reason 3) and returns to L0. A port in any state other than
+L0 and L1_ENTRY ignores L1REQ.
+
+A port in L1_ENTRY that receives L1REQ before sending its own L1REQ
+answers it as above, since it is already quiescing. A port that receives
+L1REQ after sending its own (crossed requests) compares tie-breaks. The
+port with ``TIE_BREAK`` 1 ignores the peer's request and keeps waiting for
+its answer. The port with ``TIE_BREAK`` 0 drops its own request and answers
+L1ACK, as it is already quiesced. If the two values are equal, which is a
+configuration error, the receiving port answers L1NAK (reason 4) and
+abandons its own request, so both ends return to L0.
+
+Commit point
+~~~~~~~~~~~~
+
+Each end has its own commit point. For the requester it is the cycle in
+which the L1ACK is accepted. For the answering end it is the grant of its
+L1ACK. Before its commit point an end abandons the entry, returns to L0,
+drops ``ll_quiesce_req`` and sets ``IRQ_STATUS`` bit 8 when:
+
+- the link layer drops ``ll_quiesce_ack``, presents a flit, or software
+  writes ``CMD.WAKE`` (withdrawal),
+- L1NAK arrives (requester),
+- a WREQ arrives, which is then handled as in L0,
+- its handshake timeout expires.
+
+A withdrawal in the cycle of the commit point itself still counts, so L1 is
+never committed with the acknowledgement low. An answering end that
+withdraws answers L1NAK (reason 3). A requester that withdraws sends
+nothing, and a committed answering end returns to L0 when its wait for
+EIDLE times out. An answering end that withdraws in the cycle its L1ACK is
+granted returns to L0 with the L1ACK already sent. The requester commits
+on it, and when the requester's lanes go idle the answering end sees a
+receive fault, so both ends meet in a training.
+
+After the commit point nothing is withdrawn, and a flit or wake waits until
+L1 is reached. The requester sends EIDLE with target L1. The answering end
+waits up to ``L1_HS_TIMEOUT`` cycles for that EIDLE, and if it comes sends
+its own EIDLE with target L1. In this wait a repeated L1REQ is answered
+with L1ACK again, and a WREQ shows that the requester has withdrawn, so the
+answering end returns to L0 and handles the WREQ as in L0. If the wait
+times out it also returns to L0 and releases the link layer. Any other WREQ
+that reaches a port after its commit point is ignored.
+
+Once an end has sent EIDLE with target L1, its transmit lanes carry IDLE
+for the guard period, then go to electrical idle and are requested in P1.
+This always completes, even if training starts meanwhile, and such a
+training sends its first TRAIN only after every transmit lane has reported
+P1. The peer, which may already be in L1 with its receive lanes in P1, can
+only see that training as electrical-idle exit, so the idle period must
+come first. The receive lanes are requested in P1 when the peer's EIDLE
+with target L1 has been accepted, and not before.
+
+On the peer's EIDLE with target L1 the receiver stops its fault checks and
+expects electrical idle. An EIDLE with target L1 that arrives outside
+L1_ENTRY is ignored, and the electrical idle that follows is a receive
+fault. An end reaches L1 (``IRQ_STATUS`` bit 6) when it has sent its
+EIDLE, every transmit lane reports P1, and it has accepted the peer's
+EIDLE (then every receive lane is requested in P1). If that has not
+happened within ``L1_HS_TIMEOUT`` cycles of sending its EIDLE, the end
+enters training. ``ll_quiesce_req`` stays high from the commit point until
+the link is next in L0.
+
+Wake
+~~~~
+
+An end in L1 wakes on a flit presented, ``CMD.WAKE``, ``CMD.RETRAIN``, or
+electrical-idle exit on receive lane 0 (lane 0 low after being seen high
+since the peer's EIDLE was received). A wake seen after the commit point and
+before L1 is kept and acts in the cycle L1 is reached. The wake is a
+training pass, which the other end joins through electrical-idle exit, so
+both directions return to L0 or end in LINK_DOWN within the training bound.
+``IRQ_STATUS`` bit 7 is set when training starts.
+
+The PHY must report electrical idle on a lane before a peer in L1 can have
+left P1 again. Every end stays in electrical idle from its guard period
+until its lanes report P1 and then P0 again, which is at least the PHY's
+P1 entry and exit time.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - An active receive lane loses lock or shows electrical idle, without
+       the peer's EIDLE or a MARKER that drops it
+     - Receive fault: training, delivery stops, a partial flit is dropped
+       and reported
+   * - Active lanes disagree on the block type in one slot, or a control
+       slot falls inside a flit
+     - Receive fault
+   * - MARKER while not armed, or with a width or tag other than expected
+     - Receive fault
+   * - Control slot without a majority while armed
+     - Receive fault (it may have been the MARKER), counted in
+       ``CNT_REJECT``
+   * - Control slot without a majority, not armed
+     - Counted in ``CNT_REJECT`` and ignored. The sender's timeout recovers
+       a lost request or response
+   * - Receive L0s exit timer expires
+     - Receive fault
+   * - Transmit lanes do not report P0 within ``EXIT_TIMEOUT`` on L0s exit
+     - Training. The receive side keeps delivering until the peer's TRAIN
+   * - A control block that the state gives no meaning
+     - Ignored
+   * - ``m_rx_ready`` low while a flit is presented
+     - Every flit with a chunk arriving during the hold is dropped whole
+       and reported
+   * - Link layer does not quiesce in time
+     - L1 entry abandoned, ``IRQ_STATUS`` bit 8
+   * - WNAK, or retries exhausted
+     - Old width kept, result code, ``IRQ_STATUS`` bit 4
+   * - Marker deadline expires
+     - Receiver disarmed, new lanes powered down, ``IRQ_STATUS`` bit 5
+   * - No width found, peer not found, or ``CFG_TIMEOUT``
+     - LINK_DOWN, ``IRQ_STATUS`` bit 1
+
+A fault is checked only while the receiver is checking its lanes: in L0
+when it does not follow the peer in L0s, in L1_ENTRY until the peer's
+EIDLE, and in a training started by ``CMD.RETRAIN``, ``ll_retrain_req`` or
+a failed transmit L0s exit until the first valid TRAIN on an active lane. No flit is lost, duplicated
+or reordered across a width change, L0s, L1 or a requested training. A
+training caused by a fault can drop flits in flight, each whole and
+reported, and the link layer's replay recovers them.
+
+Timeouts
+--------
+
+Every timeout counts clock cycles from the start given below and acts in
+the cycle in which its count reaches the programmed value. In the relations
+below, *L* is the one-way latency of the link in cycles, from a word on
+``phy_tx_data`` of one port to the same word on ``phy_rx_data`` of the
+other, at the late end of the PHY's window. The reset values assume *L* of
+at most 64 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register field
+     - Reset
+     - Starts
+     - On expiry
+   * - ``L0S_IDLE``
+     - 320
+     - Last transmit activity in L0
+     - Transmitter enters L0s
+   * - ``L1_IDLE``
+     - 32,000
+     - Last activity in either direction in L0
+     - L1 request
+   * - ``EXIT_TIMEOUT`` (transmit)
+     - 256
+     - Start of the transmitter's L0s exit
+     - Training, unless every active lane reports P0
+   * - ``EXIT_TIMEOUT`` (receive)
+     - 256
+     - Lane 0 leaves electrical idle while following the peer in L0s
+     - Training, unless the FTS alignment is done
+   * - ``LOCK_TIMEOUT``
+     - 4,096
+     - Each try of the receiver search
+     - Next try, or LINK_DOWN after the last
+   * - 3 × ``LOCK_TIMEOUT``
+     - 12,288
+     - Success of the own search
+     - LINK_DOWN, unless the peer has reported a width
+   * - ``CFG_TIMEOUT``
+     - 4,096
+     - First CFG sent
+     - LINK_DOWN
+   * - ``RESP_TIMEOUT``
+     - 256
+     - WREQ on the lanes (downshift)
+     - WREQ again, or result "timed out"
+   * - ``UPSHIFT_TIMEOUT`` + ``RESP_TIMEOUT``
+     - 4,352
+     - WREQ on the lanes (upshift)
+     - WREQ again, or result "timed out"
+   * - ``UPSHIFT_TIMEOUT``
+     - 4,096
+     - Responder accepts a new upshift WREQ
+     - WNAK (reason 4)
+   * - ``MARKER_DEADLINE``
+     - 20,480
+     - Grant of the first WACK for a tag
+     - Receiver disarmed, new lanes to P1
+   * - ``L1_HS_TIMEOUT``
+     - 1,024
+     - Quiesce request, L1REQ sent, L1ACK sent, or own EIDLE sent
+     - Abandon (L0), or training after the EIDLE
+
+The values must satisfy the relations below. The reset values satisfy
+those that involve only registers and *L*. The others involve the PHY's
+and the link layer's own times, and software must program for them.
+
+- ``RESP_TIMEOUT`` ≥ 2 *L* + 32, so that a response to an unhindered
+  request arrives in time and the marker reaches the responder within one
+  ``RESP_TIMEOUT`` of the WACK.
+- ``MARKER_DEADLINE`` ≥ (``RETRY_COUNT`` + 1) × (``RESP_TIMEOUT`` +
+  ``UPSHIFT_TIMEOUT`` + 16) + ``RESP_TIMEOUT``. The right side covers the
+  initiator's whole retry window, 16 cycles of waiting for a slot per
+  request, and the trip of the marker, so by expiry the initiator has either
+  sent the marker and it has arrived, or given up. At reset the right side
+  is 17,728.
+- ``LOCK_TIMEOUT`` and ``UPSHIFT_TIMEOUT`` each ≥ the PHY's P1 exit time
+  plus its lock time plus *L* + 32.
+- ``CFG_TIMEOUT`` ≥ 2 *L* + ``CFG_COUNT`` + 32.
+- ``L1_HS_TIMEOUT`` ≥ the link layer's quiesce time + 2 *L* + 32, and ≥ the
+  PHY's P1 entry time + 16.
+- ``EXIT_TIMEOUT`` ≥ the PHY's P0s exit time + 8, and ≥ 8 plus the PHY's
+  idle-detect time, and ≥ ``FTS_COUNT`` plus the PHY's relock time + 16.
+- ``FTS_COUNT`` ≥ the PHY's relock time after electrical idle.
+- ``L0S_IDLE`` ≥ 2 *L* + ``CFG_COUNT`` + 16, so that a transmitter can't
+  enter L0s while the peer is still sending its last CFG blocks.
+
+Bounds
+~~~~~~
+
+With *N* tries in the search (3, or 2 in a build without x2), a training
+lasts at most
+
+  *T*\ :sub:`train` = *N* × ``LOCK_TIMEOUT`` + 3 × ``LOCK_TIMEOUT`` +
+  ``CFG_TIMEOUT`` + 16
+
+cycles from the cycle the link state becomes TRAINING to the cycle it
+becomes L0 or LINK_DOWN. The 16 cover the flit in progress, the deskew
+check and the last slots. At reset values with x2 this is 28,688 cycles
+(about 90 µs).
+
+A width negotiation ends (marker sent, WNAK, timed out or aborted) within
+(``RETRY_COUNT`` + 1) × (``RESP_TIMEOUT`` + 16) + 8 cycles of its first
+WREQ on a downshift, and with ``UPSHIFT_TIMEOUT`` added to each term on an
+upshift. The responder is armed at most ``MARKER_DEADLINE`` cycles.
+
+A wake reaches L0, training or LINK_DOWN within these bounds, counted from
+the cycle the wake cause is present at the port's pins (``s_tx_valid``
+high, the ``CMD.WAKE`` write, or ``phy_rx_eidle[0]`` low):
+
+.. list-table::
+   :header-rows: 1
+
+   * - State at the wake
+     - Outcome and bound
+   * - Transmitter in L0s
+     - Flits resume within ``EXIT_TIMEOUT`` + ``FTS_COUNT`` + 8, or training
+       starts at ``EXIT_TIMEOUT`` + 2
+   * - L1_ENTRY before the commit point
+     - Back in L0 within 8 (an answering end sends L1NAK first)
+   * - L1_ENTRY after the commit point
+     - Training within ``L1_HS_TIMEOUT`` + 16
+   * - L1
+     - Training within 2
+   * - LINK_DOWN (``CMD.RETRAIN`` or electrical-idle exit)
+     - Training within 2
+
+Every training then ends in L0 or LINK_DOWN within *T*\ :sub:`train`.
+
+Latency targets
+---------------
+
+These are the requirements' figures, stated at the block's pins. All three
+assume ``s_tx_valid`` held high from the start of the count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Start
+     - End
+     - Limit
+   * - Downshift
+     - Cycle the WREQ is on ``phy_tx_data``
+     - Cycle after the MARKER slot
+     - At most 8 cycles in the window in which lane 0 carries IDLE, WREQ
+       or MARKER, that is, ``s_tx_ready`` is low beyond the flit in progress
+       for at most 8 cycles
+   * - Upshift
+     - First cycle by which the WACK block has appeared on
+       ``phy_rx_data`` of every active receive lane of the initiator
+     - Cycle the first word of the first flit at the new width is on
+       ``phy_tx_data``
+     - 16 cycles
+   * - L0s exit
+     - Cycle ``s_tx_valid`` rises while the transmitter is in L0s
+       (``STATUS`` bits 9:8 = 2)
+     - Cycle the first word of that flit is on ``phy_tx_data``
+     - *T*\ :sub:`P0s` + ``FTS_COUNT`` + 8 cycles, where *T*\ :sub:`P0s` is
+       the PHY's P0s exit latency, from the first cycle
+       ``phy_tx_pstate_req`` shows P0 on the active lanes to the first cycle
+       ``phy_tx_pstate`` shows P0 on all of them
+
+Reset of one port
+-----------------
+
+A port in reset drives electrical idle and requests off on every lane at
+once, and after reset it stays in DISABLED until ``ENABLE`` is set. The
+peer sees this as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Peer's state
+     - What the peer does
+   * - L0
+     - Loss of lock or electrical idle on its active lanes is a receive
+       fault. It trains, drops flits in flight whole and reports them, and
+       goes to LINK_DOWN when the search fails. When the reset port is
+       enabled and trains, the peer leaves LINK_DOWN on electrical-idle
+       exit and both ends train together. Its width responder has
+       discarded its stored tag, so the reset port's first WREQ is new.
+   * - L1
+     - Nothing, since the lanes were idle already. When the reset port
+       trains, the peer wakes on electrical-idle exit and joins the
+       training. If the peer wakes first, its training fails to LINK_DOWN,
+       which it leaves as soon as the reset port trains.
+   * - L1_ENTRY
+     - Before the peer's commit point, the handshake times out and the peer
+       returns to L0, where the idle lanes are a receive fault. After it,
+       the peer does not reach L1 in time and trains.
+   * - TRAINING
+     - The training loses the reset port's TRAIN and ends in LINK_DOWN on
+       its timeouts, unless the reset port comes back in time and the two
+       complete a training together.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - Width requests of the two directions cross
+     - Independent. Each completes, and a port sends its own WREQ and
+       answers the peer's in either order.
+   * - L1REQ from both ends cross
+     - The end with ``TIE_BREAK`` 1 wins, the other answers L1ACK
+   * - WREQ meets an L1 handshake
+     - The width change wins before the commit point (see L1). An L1REQ
+       that meets a negotiation gets L1NAK (reason 2).
+   * - L1REQ crosses the peer's upshift WREQ
+     - The upshifting end answers L1NAK, the requester abandons L1 on the
+       WREQ, and the upshift completes
+   * - Activity in the cycle an idle timer expires
+     - Activity wins, the timer restarts, nothing is entered
+   * - L0s and L1 idle timers expire in one cycle
+     - L1 request
+   * - Withdrawal or wake in the cycle of an L1 commit point
+     - The withdrawal wins, and the end returns to L0 (see L1). A wake after
+       the commit point is kept and starts training when L1 is reached.
+   * - Retrain request while a MARKER is in flight
+     - The armed receiver takes the MARKER, and nothing is lost
+   * - ``CMD.RETRAIN`` during training
+     - Ignored
+   * - Several training causes in one cycle
+     - One training, counted once. A receive fault among them sets the
+       receive-fault behaviour.
+   * - Retrain request in the cycle a timer expires
+     - Training
+   * - MARKER in the cycle the marker deadline expires
+     - The MARKER is taken
+   * - ``TARGET_WIDTH`` written during a negotiation
+     - Kept, and a new negotiation starts after the current one
+   * - WREQ or L1REQ while the transmitter is in L0s
+     - The pending response takes the transmitter out of L0s first
+   * - ``ENABLE`` cleared
+     - DISABLED at once, whatever else happens in that cycle
+
+Builds
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``CAP`` bits 2:0
+     - Advertised in CFG
+     - Behaviour
+   * - Default
+     - 111
+     - Follows L0s, x2 built
+     - Everything in this document
+   * - Without L0s (``HAS_L0S`` = 0)
+     - 110
+     - Does not follow L0s, x2 built
+     - Never enters L0s, ignores EIDLE with target L0s. The peer never
+       enters L0s toward it.
+   * - Without x2 (``HAS_X2`` = 0)
+     - 101
+     - Follows L0s, no x2
+     - Searches x8 and x4 only. Answers an x2 WREQ with WNAK (reason 1),
+       refuses an x2 target locally, and goes to LINK_DOWN on a CFG that
+       reports x2. A peer refuses an x2 target toward it locally.
+   * - Without residency counters (``HAS_RESIDENCY`` = 0)
+     - 011
+     - As the default
+     - ``RES_*`` read zero
+
+Model-checked cases
+-------------------
+
+The width, L1 and training handshakes are model-checked with two ports,
+one or two blocks in flight per direction, and lost and crossed blocks
+(``make model``). Each model states at its top what it leaves out. The
+cases below are faults the models found in earlier drafts of these rules.
+Each is fixed above and is to be run as a top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome the specification gives
+   * - L1 withdrawn after the answer. The requester withdraws after the
+       peer has sent L1ACK, returns to L0 and sends a WREQ.
+     - The answering end takes the WREQ as the end of the L1 entry, returns
+       to L0 and answers it.
+   * - Training during the L1 guard. The requester has sent EIDLE, and the
+       peer's EIDLE is lost, so the peer's idle lanes are a receive fault
+       and the requester trains before its own lanes have gone idle. The
+       peer, having taken the requester's EIDLE, is in L1 with its receive
+       lanes in P1.
+     - The end completes its guard and electrical idle and sends TRAIN only
+       after its lanes report P1, so the peer wakes on electrical-idle exit
+       and both ends train.
+   * - Stale CFG after a restart. One end gives up a training and trains
+       again while its peer, leaving the old training, restarts too and
+       finds a narrower width. An acked CFG of the old training reaches the
+       first end's new training.
+     - The CFG's echo bit does not match the new epoch, so it is ignored,
+       and both ends come up with each transmit width equal to the peer's
+       receive width.

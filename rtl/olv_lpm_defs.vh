@@ -59,6 +59,9 @@
 `define OLV_F_CFG_CAP_L0S 14
 `define OLV_F_CFG_CAP_X2 15
 `define OLV_F_TIE 16
+`define OLV_F_TRAIN_EPOCH 16
+`define OLV_F_CFG_EPOCH 17
+`define OLV_F_CFG_ECHO 18
 `define OLV_F_EIDLE_L1 11
 
 // CRC-8, x^8 + x^2 + x + 1, preset to all ones

@@ -1,0 +1,182 @@
+Olivares-LPM design review
+==========================
+
+The architecture was reviewed before design work by reviewers who had no
+part in it. They worked concrete cases through the plan and reported the
+faults below, each with the case that fails. A second pass worked through
+the protocol rules once they were drafted, and its cases that held against
+the plan are listed after the first twelve. The fixes are part of the
+Olivares-LPM interface specification and design description.
+
+The last column names the run or test that covers each case. The Murphi
+models are run by ``make model``. Where a model run is named, a copy of the
+model with the fix taken out was also run and failed. Top-level tests are
+listed as not yet written until they exist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - At x2 one lane corrupts the MARKER. The vote fails, the slot is
+       dropped as an ordinary bad control slot, and the receiver goes on at
+       the old width while the transmitter has switched, so it assembles
+       flits from words of two widths.
+     - high
+     - An armed receiver treats a control slot that fails the vote as a
+       lost MARKER: it stops delivering from that slot, reports the drop and
+       trains.
+     - Width model (dropped MARKER while armed). Top-level test not yet
+       written.
+   * - 2
+     - The link layer asks for a retraining just after this end sent WACK.
+       The retraining disarms the receiver, the peer's MARKER then arrives
+       unarmed, and flits at the new width are read at the old one.
+     - high
+     - A local retraining leaves the receiver armed. Only the MARKER, the
+       peer's TRAIN, a new-tag WREQ or the marker deadline disarm it.
+     - Width model (requested retraining in every state). Top-level test
+       not yet written.
+   * - 3
+     - With two cycles of lane skew, a lane leaving service shows idle or
+       loss of lock before the EIDLE or MARKER that announced it has been
+       decoded, so L0s, L1 and downshifts turn into fault retraining.
+     - high
+     - An 8-cycle guard of IDLE before electrical idle on every lane taken
+       out of use, and lane status delayed by the lane's deskew delay.
+     - Test not yet written.
+   * - 4
+     - The slower end of configuration receives a CFG that already carries
+       the ack and leaves at once without ever sending an acked CFG, so the
+       faster end times out to LINK_DOWN while the slower end is in L0.
+     - high
+     - An end leaves only after it has received an acked CFG and has sent
+       ``CFG_COUNT`` acked CFGs itself. The peer's first IDLE or data slot
+       also counts as the ack.
+     - Training model. Top-level test not yet written.
+   * - 5
+     - After a downshift and an upshift, a relocked lane arrives two cycles
+       earlier than the kept lanes. The alignment may only move later, so
+       the responder sends WNAK for lanes that did lock.
+     - high
+     - The PHY interface fixes one latency window of three cycles for every
+       lane and every lock, inside which moving later always fits.
+     - Test not yet written.
+   * - 6
+     - At x4 or x2 a single cycle of receive backpressure leaves the next
+       flit with a chunk that could not be written, and it is delivered
+       partly from the previous flit.
+     - medium
+     - Receive ready is an overflow check. A flit with a chunk arriving
+       during a hold is dropped whole and reported.
+     - Test not yet written.
+   * - 7
+     - The initiator gives up after its last WACK was lost. The responder
+       stays armed for ever, keeps its new lanes awake and blocks L0s and
+       L1.
+     - medium
+     - A marker deadline at the responder, longer than the initiator's
+       whole retry window and the marker's trip, with the relation between
+       the timeout registers given in the specification.
+     - Width model (dropped responses, deadline expiry). Top-level test not
+       yet written.
+   * - 8
+     - A WREQ repeated after a timeout gets a second WACK after the switch,
+       which arms the receiver again for a MARKER that never comes.
+     - medium
+     - The responder keeps the last tag and its response, repeats the
+       response for a repeated tag, and arms only on the first WACK of a
+       tag.
+     - Width model (invariant: no arming after the MARKER of the same
+       tag). Top-level test not yet written.
+   * - 9
+     - The receiver also went to P0s and woke only on seeing the
+       transmitter's exit, so an L0s exit paid the P0s exit time twice and
+       the first flit hit a receiver still in P0s.
+     - high
+     - P0s is a transmit state only. The receiver stays in P0 with idle
+       detection and relocks on the FTS blocks.
+     - Test not yet written.
+   * - 10
+     - Counted from the responder sending WACK, the link latency alone
+       pushes the first flit at the new width past 16 cycles.
+     - medium
+     - The count starts when the WACK is on the initiator's receive lanes
+       and ends when the first new-width word is on its transmit lanes.
+     - Test not yet written.
+   * - 11
+     - The receive path is nearer 16,000 to 19,700 cells than the planned
+       14,000, which puts the default build at 25,000 to 30,300 cells.
+     - medium
+     - Wide data flops are not reset, the injector touches only the 41
+       control bits of a lane, and the receive path is synthesized alone in
+       its first landing.
+     - Synthesis not yet run.
+   * - 12
+     - Two instances with full-width buses simulate at about 2,000 cycles a
+       second, so full-width random seeds in every build push CI past ten
+       minutes.
+     - medium
+     - Most seeds run on narrow lanes with scaled PHY times, each shipped
+       build also runs full-width seeds, and the timer end values are
+       tested in the activity unit's own bench.
+     - Test not yet written.
+   * - 13
+     - A retraining caused by a receive fault keeps assembling at the old
+       width until the peer's TRAIN, as a requested one does, and delivers
+       flits built from the words after the fault.
+     - high
+     - After a receive fault the receiver delivers nothing from the faulty
+       slot until training has aligned it again. Only a retraining
+       requested by software or the link layer keeps assembling until the
+       peer's TRAIN.
+     - Width model (data checked for its width, drops allowed only after a
+       fault). Top-level test not yet written.
+   * - 14
+     - A port is reset and starts again from tag 0. Its first WREQ after
+       training carries the tag the responder stored before, so it gets the
+       old response and the receiver is not armed for the MARKER that
+       follows.
+     - medium
+     - The responder discards its stored tag and response whenever it
+       enters training, so the first WREQ after a training is always new.
+     - Width model (reset of one port). Top-level test not yet written.
+   * - 15
+     - A port built without x2 receives a CFG that reports receive width x2.
+       It acks and comes up transmitting at a width it does not have.
+     - medium
+     - Such a port never sets its ack flag and goes to LINK_DOWN with an
+       interrupt. The peer then times out to LINK_DOWN too.
+     - Training model (port 0 built without x2). Top-level test not yet
+       written.
+   * - 16
+     - The two ports run from clocks with a lasting frequency offset. With
+       one word per cycle and no skip mechanism, the lane latency drifts out
+       of its three-cycle window.
+     - medium
+     - None in the block, which can't detect it. The specification makes a
+       shared frequency reference an interface condition of the system.
+     - None possible in simulation. Stated as a condition.
+   * - 17
+     - An end whose search succeeds at once switches from TRAIN to CFG. The
+       peer, still searching, receives no more TRAIN, never locks, and the
+       training ends in LINK_DOWN although every lane works.
+     - high
+     - An end keeps sending TRAIN, with its found width in the status
+       field, until the peer reports a found width or its CFG arrives, for
+       at most three lock timeouts. Only then does it send CFG and start
+       the configuration timeout.
+     - Training model. Top-level test not yet written.
+   * - 18
+     - A transmitter leaving L0s waits for the PHY to report P0 with no
+       timer, so a lane that never reaches P0 holds the link in L0s exit
+       for ever.
+     - medium
+     - The transmitter times the P0 report with its own 12-bit L0s timer,
+       which is free during the exit, and trains on expiry.
+     - Test not yet written.
