@@ -1,0 +1,73 @@
+# Olivares-LPM build, lint and test targets
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+TOP ?= olv_lpm
+
+include tools/tools.mk
+
+# shipped builds and their file lists
+BUILDS = default no_l0s no_x2 no_res
+FILE_LIST_default = rtl/olv_lpm.f
+FILE_LIST_no_l0s = rtl/olv_lpm_no_l0s.f
+FILE_LIST_no_x2 = rtl/olv_lpm_no_x2.f
+FILE_LIST_no_res = rtl/olv_lpm_no_res.f
+
+# A unit named by TOP is checked alone in the default build, because the
+# build parameters belong to the top olv_lpm.
+ifeq ($(TOP),olv_lpm)
+CHECK_BUILDS = $(BUILDS)
+else
+CHECK_BUILDS = default
+endif
+
+LINT_WAIVERS = rtl/olv_lpm_lint.vlt
+
+.PHONY: all lint elab test coverage synth model clean
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint elab test
+
+# lint: Verilator and slang on every shipped build
+lint: $(addprefix lint-,$(CHECK_BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(FILE_LIST_$*) --top-module $(TOP)
+	slang --quiet -Werror -f $(FILE_LIST_$*) --top $(TOP)
+
+# elab: synthesis reads each build and refuses latches, loops, undriven and
+# multiply driven nets
+elab: $(addprefix elab-,$(CHECK_BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	$(ELAB_CHECK) --top $(TOP) -f $(FILE_LIST_$*)
+
+# test: every run of dv/tests.list and dv/unit/*/tests.list on the simulator
+TEST_DIR = $(BUILD)/test
+
+test:
+	rm -rf $(TEST_DIR)
+	mkdir -p $(TEST_DIR)
+	python3 dv/regress.py rules --out $(TEST_DIR) --command "$(SIM_COCOTB)" > $(TEST_DIR)/runs.mk
+	$(MAKE) --no-print-directory -f $(TEST_DIR)/runs.mk -j$(JOBS) all
+	python3 dv/regress.py summary --out $(TEST_DIR)
+
+# coverage: line and branch coverage of the RTL from the top-level tests,
+# on Verilator, against the specification's 90 %
+coverage:
+	python3 dv/coverage.py --out $(BUILD)/coverage --jobs $(JOBS)
+
+# synth: the default build for ASAP7 at 3,125 ps, slow corner
+SYNTH_DIR = $(BUILD)/synth
+
+synth:
+	mkdir -p $(SYNTH_DIR)
+	$(SYNTH) $(FILE_LIST_default) syn/olv_lpm.sdc $(SYNTH_DIR) $(SYNTH_THREADS) $(TOP) $(SYNTH_LIBS) \
+		> $(SYNTH_DIR)/synth.log 2>&1 || (tail -20 $(SYNTH_DIR)/synth.log; exit 1)
+	$(SYNTH_REPORT) $(SYNTH_DIR)
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)
