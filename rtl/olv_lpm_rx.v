@@ -5,7 +5,8 @@
 // Eight lanes deskew the PHY words into one aligned slot per cycle. The slot
 // decoder checks the slot and votes on control blocks, the deskew control keeps
 // the alignment and the receive width, and the flit assembly writes data slots
-// into the output flit register.
+// into the output flit register. After a receive fault the decoder keeps
+// classing slots so that every flit still arriving is counted and reported.
 module olv_lpm_rx #(
     parameter LANE_W = 320,
     parameter HAS_X2 = 1
@@ -51,7 +52,7 @@ module olv_lpm_rx #(
   localparam BLK_W = `OLV_BLK_W;
 
   // aligned slot
-  wire [NUM_LANES*LANE_W-1:0] slot_data;
+  wire [NUM_LANES*LANE_W-1:0] slot_data_n;
   wire [ NUM_LANES*BLK_W-1:0] slot_block;
   wire [       NUM_LANES-1:0] slot_ctrl;
   wire [       NUM_LANES-1:0] slot_crc_ok;
@@ -75,9 +76,9 @@ module olv_lpm_rx #(
 
   // slot decode
   wire                        data_slot;
-  wire                        ctrl_slot;
-  wire                        slot_abort;
-  wire                        vote_abort;
+  wire                        lost_slot;
+  wire                        flush;
+  wire [                 1:0] count_width;
   wire                        marker_hit;
   wire [                 1:0] armed_width;
   wire                        flit_partial;
@@ -97,7 +98,7 @@ module olv_lpm_rx #(
           .phy_eidle   (phy_rx_eidle[lane]),
           .rx_count    (rx_count),
           .delay       (lane_delay[2*lane+:2]),
-          .slot_data   (slot_data[LANE_W*lane+:LANE_W]),
+          .slot_data_n (slot_data_n[LANE_W*lane+:LANE_W]),
           .slot_ctrl   (slot_ctrl[lane]),
           .slot_crc_ok (slot_crc_ok[lane]),
           .slot_lock   (slot_lock[lane]),
@@ -109,7 +110,7 @@ module olv_lpm_rx #(
           .offset_valid(lane_offset_valid[lane])
       );
 
-      assign slot_block[BLK_W*lane+:BLK_W] = slot_data[LANE_W*lane+:BLK_W];
+      assign slot_block[BLK_W*lane+:BLK_W] = ~slot_data_n[LANE_W*lane+:BLK_W];
     end
   endgenerate
 
@@ -168,6 +169,7 @@ module olv_lpm_rx #(
       .alignment     (alignment),
       .slot_empty    (slot_empty),
       .exit_wait     (exit_wait),
+      .rx_peer_idle  (rx_peer_idle),
       .train_apply   (train_apply),
       .flit_partial  (flit_partial),
       .rx_arm        (rx_arm),
@@ -175,9 +177,9 @@ module olv_lpm_rx #(
       .rx_arm_tag    (rx_arm_tag),
       .rx_disarm     (rx_disarm),
       .data_slot     (data_slot),
-      .ctrl_slot     (ctrl_slot),
-      .slot_abort    (slot_abort),
-      .vote_abort    (vote_abort),
+      .lost_slot     (lost_slot),
+      .flush         (flush),
+      .count_width   (count_width),
       .marker_hit    (marker_hit),
       .armed_width   (armed_width),
       .rx_armed      (rx_armed),
@@ -197,11 +199,12 @@ module olv_lpm_rx #(
       .clk         (clk),
       .rst_n       (rst_n),
       .link_state  (link_state),
-      .slot_data   (slot_data),
+      .slot_data_n (slot_data_n),
       .rx_width    (rx_width),
+      .count_width (count_width),
       .data_slot   (data_slot),
-      .ctrl_slot   (ctrl_slot),
-      .abort       (slot_abort | vote_abort | train_apply),
+      .lost_slot   (lost_slot),
+      .flush       (flush),
       .flit_partial(flit_partial),
       .m_rx_valid  (m_rx_valid),
       .m_rx_ready  (m_rx_ready),

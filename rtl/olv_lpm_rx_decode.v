@@ -8,7 +8,10 @@
 // comparing each lane with the expected block. The general vote runs one cycle
 // behind on a registered copy of the slot, so its result, and any lost or bad
 // marker it finds, is known in the cycle after the slot. A failed check halts
-// delivery until a training alignment succeeds.
+// delivery until a training alignment succeeds. From the faulty slot on, and
+// while an L0s exit is pending, a slot with data on the lowest trusted lane is
+// passed on as a lost chunk, so the flits that still arrive are counted and
+// reported.
 module olv_lpm_rx_decode (
     input  wire                                 clk,
     input  wire                                 rst_n,
@@ -24,6 +27,7 @@ module olv_lpm_rx_decode (
     input  wire [                          2:0] alignment,
     input  wire                                 slot_empty,
     input  wire                                 exit_wait,
+    input  wire                                 rx_peer_idle,
     input  wire                                 train_apply,
     input  wire                                 flit_partial,
     input  wire                                 rx_arm,
@@ -31,9 +35,9 @@ module olv_lpm_rx_decode (
     input  wire [                          1:0] rx_arm_tag,
     input  wire                                 rx_disarm,
     output wire                                 data_slot,
-    output wire                                 ctrl_slot,
-    output wire                                 slot_abort,
-    output wire                                 vote_abort,
+    output wire                                 lost_slot,
+    output wire                                 flush,
+    output wire [                          1:0] count_width,
     output wire                                 marker_hit,
     output reg  [                          1:0] armed_width,
     output reg                                  rx_armed,
@@ -122,12 +126,34 @@ module olv_lpm_rx_decode (
   wire [      NUM_LANES-1:0] active_mask;
 
   // slot checks
+  wire                       slot_live;
   wire                       slot_considered;
   wire [      NUM_LANES-1:0] lane_bad;
   wire                       all_ctrl;
   wire                       no_ctrl;
   wire                       slot_good;
   wire                       inside_flit;
+  wire                       slot_data_ok;
+  wire                       ctrl_slot;
+  wire                       slot_abort;
+  wire                       vote_abort;
+
+  // loss counting
+  wire [      NUM_LANES-1:0] lane_good;
+  wire [      NUM_LANES-1:0] lane_trusted;
+  wire [      NUM_LANES-1:0] lane_counted;
+  reg                        chunk_lowest;
+  wire                       fault_mode;
+  wire                       exit_abandon;
+  reg  [      NUM_LANES-1:0] lane_tainted;
+  wire                       chunk_seen;
+  wire                       loss_mode;
+  wire                       marker_part;
+  wire                       lost_switch;
+  wire                       vote_switch;
+  wire [                1:0] vote_switch_width;
+  reg                        loss_width_valid;
+  reg  [                1:0] loss_width;
 
   // armed marker compare
   reg  [                1:0] armed_tag;
@@ -149,6 +175,7 @@ module olv_lpm_rx_decode (
   reg  [                1:0] vote_width;
   reg                        vote_armed;
   reg                        vote_marker_hit;
+  reg                        vote_marker_part;
   reg                        vote_check_en;
   reg  [      NUM_LANES-1:0] vote_is_train;
   reg  [ NUM_CANDIDATES-1:0] vote_accept;
@@ -162,7 +189,8 @@ module olv_lpm_rx_decode (
   assign active_mask = width_mask(rx_width);
 
   // slot classification
-  assign slot_considered = ~slot_empty & ~exit_wait & ~halted & ~disabled & (active_mask != 8'h00);
+  assign slot_live = ~slot_empty & ~disabled & (active_mask != 8'h00);
+  assign slot_considered = slot_live & ~halted & ~exit_wait;
   assign lane_bad = active_mask & (~slot_lock | slot_eidle);
   assign all_ctrl = ((slot_ctrl & active_mask) == active_mask);
   assign no_ctrl = ((slot_ctrl & active_mask) == 8'h00);
@@ -173,8 +201,39 @@ module olv_lpm_rx_decode (
   // marker or a chunk, and skipping it would misassemble the next flits
   assign slot_abort = (slot_considered & ~slot_good) | inside_flit;
 
-  assign data_slot = slot_good & no_ctrl;
+  assign slot_data_ok = slot_good & no_ctrl;
+  assign data_slot = slot_data_ok & ~vote_abort;
   assign ctrl_slot = slot_good & all_ctrl & ~inside_flit;
+
+  // Lost chunks. A good lane is active, locked and out of electrical idle. A
+  // lane that was bad at any slot since a fault may come back at another
+  // latency, so it is not trusted until training. The lowest trusted lane of
+  // the counting width decides alone, because during an L0s exit the lanes
+  // are not yet aligned: with data the slot is a chunk, and any other slot in
+  // loss mode ends the flit in progress.
+  assign lane_good = active_mask & slot_lock & ~slot_eidle;
+  assign lane_trusted = lane_good & ~lane_tainted;
+  assign lane_counted = lane_trusted & width_mask(count_width);
+
+  always @(*) begin : lowest_lane
+    integer lane;
+    chunk_lowest = 1'b0;
+    for (lane = NUM_LANES - 1; lane >= 0; lane = lane - 1) begin
+      if (lane_counted[lane]) begin
+        chunk_lowest = ~slot_ctrl[lane];
+      end
+    end
+  end
+
+  assign chunk_seen = chunk_lowest;
+  assign fault_mode = halted | slot_abort | vote_abort;
+  assign loss_mode = fault_mode | exit_wait;
+
+  // An L0s exit given up by the power control means training, which after a
+  // failed exit delivers nothing until the new alignment.
+  assign exit_abandon = exit_wait & ~rx_peer_idle;
+  assign lost_slot = slot_live & loss_mode & chunk_seen;
+  assign flush = (slot_live & loss_mode & ~chunk_seen) | train_apply;
 
   // expected marker block
   assign expected_slot = rx_count - alignment;
@@ -195,7 +254,40 @@ module olv_lpm_rx_decode (
   end
 
   assign marker_found = rx_armed & ctrl_slot & majority(marker_match & active_mask, rx_width);
-  assign marker_hit   = marker_found & ~vote_abort;
+  assign marker_hit = marker_found & ~vote_abort;
+  assign marker_part = rx_armed & ((marker_match & lane_trusted) != 8'h00);
+
+  // A marker lost to a fault or a failed vote still switched the peer, so the
+  // chunks that follow are counted at the marker's width.
+  assign lost_switch = slot_live & fault_mode & ~chunk_seen & marker_part;
+  assign vote_switch = (vote_lost_marker & vote_marker_part) | vote_bad_marker;
+  assign vote_switch_width = vote_bad_marker ? vote_winner[`OLV_F_WIDTH] : armed_width;
+  assign count_width = vote_switch ? vote_switch_width : (loss_width_valid ? loss_width : rx_width);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lane_tainted <= {NUM_LANES{1'b0}};
+    end else if (disabled | train_apply) begin
+      lane_tainted <= {NUM_LANES{1'b0}};
+    end else if (slot_live & fault_mode & ~exit_wait) begin
+      lane_tainted <= lane_tainted | (active_mask & ~lane_good);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loss_width_valid <= 1'b0;
+      loss_width       <= `OLV_WIDTH_NONE;
+    end else if (disabled | train_apply) begin
+      loss_width_valid <= 1'b0;
+    end else if (vote_switch) begin
+      loss_width_valid <= 1'b1;
+      loss_width       <= vote_switch_width;
+    end else if (lost_switch) begin
+      loss_width_valid <= 1'b1;
+      loss_width       <= armed_width;
+    end
+  end
 
   // aligned TRAIN on an active lane
   always @(*) begin : train_lanes
@@ -211,20 +303,22 @@ module olv_lpm_rx_decode (
   // vote stage register
   always @(posedge clk) begin
     if (!rst_n) begin
-      vote_valid      <= 1'b0;
-      vote_crc_ok     <= {NUM_LANES{1'b0}};
-      vote_width      <= `OLV_WIDTH_NONE;
-      vote_armed      <= 1'b0;
-      vote_marker_hit <= 1'b0;
-      vote_check_en   <= 1'b0;
+      vote_valid       <= 1'b0;
+      vote_crc_ok      <= {NUM_LANES{1'b0}};
+      vote_width       <= `OLV_WIDTH_NONE;
+      vote_armed       <= 1'b0;
+      vote_marker_hit  <= 1'b0;
+      vote_marker_part <= 1'b0;
+      vote_check_en    <= 1'b0;
     end else begin
       vote_valid <= ctrl_slot & ~vote_abort;
       if (ctrl_slot) begin
-        vote_crc_ok     <= slot_crc_ok & active_mask;
-        vote_width      <= rx_width;
-        vote_armed      <= rx_armed;
-        vote_marker_hit <= marker_hit;
-        vote_check_en   <= rx_check_en;
+        vote_crc_ok      <= slot_crc_ok & active_mask;
+        vote_width       <= rx_width;
+        vote_armed       <= rx_armed;
+        vote_marker_hit  <= marker_hit;
+        vote_marker_part <= marker_part;
+        vote_check_en    <= rx_check_en;
       end
     end
   end
@@ -289,7 +383,7 @@ module olv_lpm_rx_decode (
         halted <= 1'b1;
       end else if (train_apply) begin
         halted <= 1'b0;
-      end else if (slot_abort | vote_abort) begin
+      end else if (slot_abort | vote_abort | exit_abandon) begin
         halted <= 1'b1;
       end
     end
@@ -321,7 +415,7 @@ module olv_lpm_rx_decode (
     end else begin
       rx_marker_seen <= marker_hit;
       rx_msg_valid   <= vote_valid & ~vote_train_slot & vote_any_accept & ~vote_bad_marker;
-      rx_data_slot   <= data_slot & ~vote_abort;
+      rx_data_slot   <= data_slot;
       rx_ctrl_reject <= vote_valid & ~vote_train_slot & ~vote_any_accept;
       rx_peer_train  <= any_train & rx_check_en;
     end

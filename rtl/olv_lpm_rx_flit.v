@@ -7,7 +7,8 @@
 // is presented from the cycle after its last chunk is written. Receive ready
 // is only an overflow check: while a presented flit is held, the register is
 // not written and the flit being assembled is marked and dropped whole when it
-// completes. An abort drops the flit in progress.
+// completes. A lost chunk marks its flit the same way, and a flush drops the
+// flit in progress.
 module olv_lpm_rx_flit #(
     parameter LANE_W = 320,
     parameter HAS_X2 = 1
@@ -15,11 +16,12 @@ module olv_lpm_rx_flit #(
     input  wire                             clk,
     input  wire                             rst_n,
     input  wire [                      2:0] link_state,
-    input  wire [`OLV_NUM_LANES*LANE_W-1:0] slot_data,
+    input  wire [`OLV_NUM_LANES*LANE_W-1:0] slot_data_n,
     input  wire [                      1:0] rx_width,
+    input  wire [                      1:0] count_width,
     input  wire                             data_slot,
-    input  wire                             ctrl_slot,
-    input  wire                             abort,
+    input  wire                             lost_slot,
+    input  wire                             flush,
     output wire                             flit_partial,
     output wire                             m_rx_valid,
     input  wire                             m_rx_ready,
@@ -35,6 +37,9 @@ module olv_lpm_rx_flit #(
   wire                  width_x8;
   wire                  width_x4;
   wire                  width_x2;
+  wire                  count_x8;
+  wire                  count_x4;
+  wire                  count_x2;
 
   // assembly state
   reg  [           1:0] chunk_count;
@@ -44,44 +49,52 @@ module olv_lpm_rx_flit #(
   reg                   drop_pulse;
 
   wire                  held;
+  wire                  chunk;
   wire                  mark;
   wire                  last_chunk;
   wire                  write;
   wire                  complete;
   wire                  drop_complete;
-  wire                  drop_abort;
+  wire                  drop_flush;
   wire                  drop_present;
   wire [           1:0] drops_now;
   wire [           2:0] drops_total;
 
-  // chunk groups
+  // chunk groups, inverted
   wire [NUM_GROUPS-1:0] group_enable;
   wire [NUM_GROUPS-1:0] group_clk;
-  wire [   GROUP_W-1:0] group_source_0;
-  wire [   GROUP_W-1:0] group_source_1;
-  wire [   GROUP_W-1:0] group_source_2;
-  wire [   GROUP_W-1:0] group_source_3;
-  reg  [   GROUP_W-1:0] flit_group_0;
-  reg  [   GROUP_W-1:0] flit_group_1;
-  reg  [   GROUP_W-1:0] flit_group_2;
-  reg  [   GROUP_W-1:0] flit_group_3;
+  wire [   GROUP_W-1:0] group_source_0_n;
+  wire [   GROUP_W-1:0] group_source_1_n;
+  wire [   GROUP_W-1:0] group_source_2_n;
+  wire [   GROUP_W-1:0] group_source_3_n;
+  reg  [   GROUP_W-1:0] flit_group_0_n;
+  reg  [   GROUP_W-1:0] flit_group_1_n;
+  reg  [   GROUP_W-1:0] flit_group_2_n;
+  reg  [   GROUP_W-1:0] flit_group_3_n;
 
   assign disabled = (link_state == `OLV_LINK_DISABLED);
+  // The counting width differs from the receive width only after a lost
+  // marker, when nothing is written. It comes late from the vote, so the
+  // wide selects use the receive width.
   assign width_x8 = (rx_width == `OLV_WIDTH_X8);
   assign width_x4 = (rx_width == `OLV_WIDTH_X4);
   assign width_x2 = (rx_width == `OLV_WIDTH_X2) && (HAS_X2 != 0);
+  assign count_x8 = (count_width == `OLV_WIDTH_X8);
+  assign count_x4 = (count_width == `OLV_WIDTH_X4);
+  assign count_x2 = (count_width == `OLV_WIDTH_X2) && (HAS_X2 != 0);
 
-  // overflow marking
+  // overflow and loss marking
   assign held = present_valid & ~m_rx_ready;
-  assign mark = flit_marked | held;
-  assign last_chunk = width_x8 | (width_x4 & chunk_count[0]) | (width_x2 & (chunk_count == 2'd3));
+  assign chunk = data_slot | lost_slot;
+  assign mark = flit_marked | held | lost_slot;
+  assign last_chunk = count_x8 | (count_x4 & chunk_count[0]) | (count_x2 & (chunk_count == 2'd3));
   assign write = data_slot & ~mark & ~disabled;
 
-  assign complete = data_slot & last_chunk & ~abort & ~disabled;
+  assign complete = chunk & last_chunk & ~flush & ~disabled;
   assign drop_complete = complete & mark;
-  assign drop_abort = (abort | disabled) & ((chunk_count != 2'd0) | data_slot);
+  assign drop_flush = (flush | disabled) & ((chunk_count != 2'd0) | chunk);
   assign drop_present = disabled & present_valid;
-  assign drops_now = {1'b0, drop_complete | drop_abort} + {1'b0, drop_present};
+  assign drops_now = {1'b0, drop_complete | drop_flush} + {1'b0, drop_present};
   assign drops_total = {1'b0, drop_backlog} + {1'b0, drops_now};
 
   assign flit_partial = (chunk_count != 2'd0);
@@ -91,10 +104,10 @@ module olv_lpm_rx_flit #(
     if (!rst_n) begin
       chunk_count <= 2'd0;
       flit_marked <= 1'b0;
-    end else if (abort | disabled | ctrl_slot) begin
+    end else if (flush | disabled) begin
       chunk_count <= 2'd0;
       flit_marked <= 1'b0;
-    end else if (data_slot) begin
+    end else if (chunk) begin
       chunk_count <= last_chunk ? 2'd0 : chunk_count + 2'd1;
       flit_marked <= mark & ~last_chunk;
     end
@@ -139,11 +152,11 @@ module olv_lpm_rx_flit #(
       (width_x2 & (chunk_count == 2'd3)));
 
   // group sources
-  assign group_source_0 = slot_data[0+:GROUP_W];
-  assign group_source_1 = width_x2 ? slot_data[0+:GROUP_W] : slot_data[GROUP_W+:GROUP_W];
-  assign group_source_2 = width_x8 ? slot_data[2*GROUP_W+:GROUP_W] : slot_data[0+:GROUP_W];
-  assign group_source_3 = width_x8 ? slot_data[3*GROUP_W+:GROUP_W] :
-      (width_x4 ? slot_data[GROUP_W+:GROUP_W] : slot_data[0+:GROUP_W]);
+  assign group_source_0_n = slot_data_n[0+:GROUP_W];
+  assign group_source_1_n = width_x2 ? slot_data_n[0+:GROUP_W] : slot_data_n[GROUP_W+:GROUP_W];
+  assign group_source_2_n = width_x8 ? slot_data_n[2*GROUP_W+:GROUP_W] : slot_data_n[0+:GROUP_W];
+  assign group_source_3_n = width_x8 ? slot_data_n[3*GROUP_W+:GROUP_W] :
+      (width_x4 ? slot_data_n[GROUP_W+:GROUP_W] : slot_data_n[0+:GROUP_W]);
 
   genvar group;
   generate
@@ -156,23 +169,24 @@ module olv_lpm_rx_flit #(
     end
   endgenerate
 
-  // flit register, not reset
+  // Flit register, not reset. It stores the complement, because the
+  // library's flops only have an inverted output, which then drives the port.
   always @(posedge group_clk[0]) begin
-    flit_group_0 <= group_source_0;
+    flit_group_0_n <= group_source_0_n;
   end
 
   always @(posedge group_clk[1]) begin
-    flit_group_1 <= group_source_1;
+    flit_group_1_n <= group_source_1_n;
   end
 
   always @(posedge group_clk[2]) begin
-    flit_group_2 <= group_source_2;
+    flit_group_2_n <= group_source_2_n;
   end
 
   always @(posedge group_clk[3]) begin
-    flit_group_3 <= group_source_3;
+    flit_group_3_n <= group_source_3_n;
   end
 
-  assign m_rx_data = {flit_group_3, flit_group_2, flit_group_1, flit_group_0};
+  assign m_rx_data = ~{flit_group_3_n, flit_group_2_n, flit_group_1_n, flit_group_0_n};
 
 endmodule

@@ -2,12 +2,13 @@
 
 `include "olv_lpm_defs.vh"
 
-// Each lane keeps its last two PHY words in a 2-entry shift buffer and hands
-// the word picked by its delay (0 takes the PHY word directly) to the aligned
-// slot. The CRC check, lock and idle status travel through the buffer with the
-// word. A valid TRAIN or FTS arriving on the lane is flagged one cycle later
-// together with the lane's slot offset, the receive counter minus the
-// block's slot field.
+// Each lane keeps its last two PHY words in a 2-entry buffer and hands the
+// word picked by its delay (0 takes the PHY word directly) to the aligned
+// slot, inverted. The entries are written in turn, so both take the PHY word
+// without a mux. The CRC check, lock and idle status travel with the word. A
+// valid TRAIN or FTS arriving on a lane that was already locked in the
+// previous cycle is flagged one cycle later together with the lane's slot
+// offset, the receive counter minus the block's slot field.
 module olv_lpm_rx_lane #(
     parameter LANE_W     = 320,
     parameter LANE_INDEX = 0
@@ -20,7 +21,7 @@ module olv_lpm_rx_lane #(
     input  wire              phy_eidle,
     input  wire [       2:0] rx_count,
     input  wire [       1:0] delay,
-    output reg  [LANE_W-1:0] slot_data,
+    output wire [LANE_W-1:0] slot_data_n,
     output reg               slot_ctrl,
     output reg               slot_crc_ok,
     output reg               slot_lock,
@@ -38,16 +39,27 @@ module olv_lpm_rx_lane #(
   wire [       7:0] raw_crc;
   wire              raw_crc_ok;
   wire              raw_lane_ok;
+  wire              raw_settled;
   wire              raw_train;
   wire              raw_fts;
 
+  // delay select
+  wire              take_phy;
+  wire              take_entry1;
+  wire              take_entry2;
+  wire              newer_a;
+  wire              take_a;
+  wire              take_b;
+
   // buffer entries
-  reg  [LANE_W-1:0] entry1_data;
-  reg               entry1_ctrl;
-  reg               entry1_crc_ok;
-  reg  [LANE_W-1:0] entry2_data_n;
-  reg               entry2_ctrl_n;
-  reg               entry2_crc_ok_n;
+  wire              entry_a_clk;
+  wire              entry_b_clk;
+  reg  [LANE_W-1:0] entry_a_data;
+  reg               entry_a_ctrl;
+  reg               entry_a_crc_ok;
+  reg  [LANE_W-1:0] entry_b_data;
+  reg               entry_b_ctrl;
+  reg               entry_b_crc_ok;
   reg               entry1_lock;
   reg               entry1_eidle;
   reg               entry2_lock;
@@ -60,23 +72,55 @@ module olv_lpm_rx_lane #(
 
   assign raw_crc_ok = (raw_crc == phy_data[`OLV_F_CRC]);
   assign raw_lane_ok = (phy_data[`OLV_F_LANE] == LANE_INDEX[2:0]);
-  assign raw_train   = phy_lock & phy_ctrl & raw_crc_ok & raw_lane_ok &
+
+  // The PHY may still deliver the word of the first locked cycle at the
+  // latency it had before the lock, so a block there gives no offset.
+  assign raw_settled = phy_lock & entry1_lock;
+  assign raw_train   = raw_settled & phy_ctrl & raw_crc_ok & raw_lane_ok &
       (phy_data[`OLV_F_TYPE] == `OLV_BT_TRAIN);
-  assign raw_fts     = phy_lock & phy_ctrl & raw_crc_ok & raw_lane_ok &
+  assign raw_fts     = raw_settled & phy_ctrl & raw_crc_ok & raw_lane_ok &
       (phy_data[`OLV_F_TYPE] == `OLV_BT_FTS);
 
-  // Data entries, not reset. The second entry is kept inverted: the
-  // library's flops only have an inverted output, and this way it takes the
-  // first entry's output directly and gives the true word to the select,
-  // which saves an inverter per bit.
-  always @(posedge clk) begin
-    entry1_data     <= phy_data;
-    entry1_ctrl     <= phy_ctrl;
-    entry1_crc_ok   <= raw_crc_ok;
-    entry2_data_n   <= ~entry1_data;
-    entry2_ctrl_n   <= ~entry1_ctrl;
-    entry2_crc_ok_n <= ~entry1_crc_ok;
+  // Data entries, not reset. Entry A is written at the end of a cycle with an
+  // even receive count and entry B at the end of an odd one. A shift buffer
+  // would need the first entry's flop output in both polarities, which costs
+  // an inverter per bit with flops that only have an inverted output.
+  olv_lpm_clock_gate u_gate_a (
+      .clk      (clk),
+      .enable   (~rx_count[0]),
+      .gated_clk(entry_a_clk)
+  );
+
+  olv_lpm_clock_gate u_gate_b (
+      .clk      (clk),
+      .enable   (rx_count[0]),
+      .gated_clk(entry_b_clk)
+  );
+
+  always @(posedge entry_a_clk) begin
+    entry_a_data   <= phy_data;
+    entry_a_ctrl   <= phy_ctrl;
+    entry_a_crc_ok <= raw_crc_ok;
   end
+
+  always @(posedge entry_b_clk) begin
+    entry_b_data   <= phy_data;
+    entry_b_ctrl   <= phy_ctrl;
+    entry_b_crc_ok <= raw_crc_ok;
+  end
+
+  // one-hot delay, entry A holds the previous word when the count is odd
+  assign take_phy = (delay != 2'd1) && (delay != 2'd2);
+  assign take_entry1 = (delay == 2'd1);
+  assign take_entry2 = (delay == 2'd2);
+  assign newer_a = rx_count[0];
+  assign take_a = (take_entry1 & newer_a) | (take_entry2 & ~newer_a);
+  assign take_b = (take_entry1 & ~newer_a) | (take_entry2 & newer_a);
+
+  // The slot word leaves as its complement, which the flit register stores,
+  // so only the PHY word needs an inverter ahead of the select.
+  assign slot_data_n = ~(({LANE_W{take_phy}} & phy_data) | ({LANE_W{take_a}} & entry_a_data) |
+      ({LANE_W{take_b}} & entry_b_data));
 
   // lane status entries
   always @(posedge clk) begin
@@ -93,29 +137,22 @@ module olv_lpm_rx_lane #(
     end
   end
 
-  // delay select
+  // status select
   always @(*) begin
+    slot_ctrl   = (take_phy & phy_ctrl) | (take_a & entry_a_ctrl) | (take_b & entry_b_ctrl);
+    slot_crc_ok = (take_phy & raw_crc_ok) | (take_a & entry_a_crc_ok) | (take_b & entry_b_crc_ok);
     case (delay)
       2'd1: begin
-        slot_data   = entry1_data;
-        slot_ctrl   = entry1_ctrl;
-        slot_crc_ok = entry1_crc_ok;
-        slot_lock   = entry1_lock;
-        slot_eidle  = entry1_eidle;
+        slot_lock  = entry1_lock;
+        slot_eidle = entry1_eidle;
       end
       2'd2: begin
-        slot_data   = ~entry2_data_n;
-        slot_ctrl   = ~entry2_ctrl_n;
-        slot_crc_ok = ~entry2_crc_ok_n;
-        slot_lock   = entry2_lock;
-        slot_eidle  = entry2_eidle;
+        slot_lock  = entry2_lock;
+        slot_eidle = entry2_eidle;
       end
       default: begin
-        slot_data   = phy_data;
-        slot_ctrl   = phy_ctrl;
-        slot_crc_ok = raw_crc_ok;
-        slot_lock   = phy_lock;
-        slot_eidle  = phy_eidle;
+        slot_lock  = phy_lock;
+        slot_eidle = phy_eidle;
       end
     endcase
   end

@@ -27,7 +27,11 @@ module olv_lpm_rx_checker #(
     input logic [       `OLV_NUM_LANES-1:0] slot_lock,
     input logic [       `OLV_NUM_LANES-1:0] slot_eidle,
     input logic                             slot_empty,
+    input logic                             exit_wait,
     input logic                             data_slot,
+    input logic                             lost_slot,
+    input logic                             flush,
+    input logic [                      1:0] count_width,
     input logic                             ctrl_slot,
     input logic                             slot_abort,
     input logic                             vote_abort,
@@ -56,24 +60,38 @@ module olv_lpm_rx_checker #(
 
   assign disabled = (link_state == `OLV_LINK_DISABLED);
 
+  // Checks start at the first clock edge that sees reset. Before it every flop
+  // of the design, and of this checker apart from this one, may hold a random
+  // value, so the flag gets a declared initial value.
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
   // presented flit held until taken
   a_valid_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       m_rx_valid && !m_rx_ready |=> disabled || (m_rx_valid && $stable(
       m_rx_data
   )));
 
   // nothing presented in reset or DISABLED
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n || disabled |-> !m_rx_valid);
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n || disabled |-> !m_rx_valid);
 
   // a flit is never completed for presentation while halted
   a_no_complete_halted :
-  assert property (@(posedge clk) disable iff (!rst_n) flit_complete && !flit_mark |-> !halted);
+  assert property (@(posedge clk) disable iff (!checking) flit_complete && !flit_mark |-> !halted);
 
   // while halted only a flit held from before may stay presented
   a_halted_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) halted && m_rx_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!checking) halted && m_rx_valid |-> $past(
       m_rx_valid && !m_rx_ready
   ));
 
@@ -81,39 +99,44 @@ module olv_lpm_rx_checker #(
   generate
     for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_delay
       a_delay_range :
-      assert property (@(posedge clk) disable iff (!rst_n) lane_delay[2*lane+:2] != 2'd3);
+      assert property (@(posedge clk) disable iff (!checking) lane_delay[2*lane+:2] != 2'd3);
     end
   endgenerate
 
   // data only from locked, active, non-idle lanes
   a_data_locked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       data_slot |-> ((slot_lock & active) == active) && ((slot_eidle & active) == '0) &&
           active != '0);
 
   a_ctrl_locked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       ctrl_slot |-> ((slot_lock & active) == active) && ((slot_eidle & active) == '0));
 
   // slot classes
   a_slot_class :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(data_slot && ctrl_slot) && !((data_slot || ctrl_slot) && (slot_empty || halted)));
+  assert property (@(posedge clk) disable iff (!checking)
+      !(data_slot && ctrl_slot) && !((data_slot || ctrl_slot) && (slot_empty || halted || exit_wait)));
+
+  // an abandoned L0s exit halts delivery
+  a_exit_abandon :
+  assert property (@(posedge clk) disable iff (!checking)
+      exit_wait && !rx_peer_idle && !train_apply |=> halted);
 
   // messages only from control slots
   a_msg_from_ctrl :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_msg_valid || rx_ctrl_reject |-> $past(
+  assert property (@(posedge clk) disable iff (!checking) rx_msg_valid || rx_ctrl_reject |-> $past(
       vote_valid
   ) && $past(
       ctrl_slot, 2
   ));
 
   a_msg_or_reject :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rx_msg_valid && rx_ctrl_reject));
+  assert property (@(posedge clk) disable iff (!checking) !(rx_msg_valid && rx_ctrl_reject));
 
   // faults only with checks on
   a_fault_checked :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_fault |-> $past(
+  assert property (@(posedge clk) disable iff (!checking) rx_fault |-> $past(
       rx_check_en
   ) || $past(
       rx_check_en, 2
@@ -121,51 +144,65 @@ module olv_lpm_rx_checker #(
 
   // an abort halts delivery
   a_abort_halts :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       (slot_abort || vote_abort) && !train_apply |=> halted);
 
   a_release_on_train :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(halted) |-> $past(train_apply));
+  assert property (@(posedge clk) disable iff (!checking) $fell(halted) |-> $past(train_apply));
 
   // deskew answers in time
   a_dsk_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       dsk_train_req || dsk_up_req |-> ##[1:2] dsk_done);
 
   // marker clears the armed state
   a_marker_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) marker_hit |-> rx_armed ##1 rx_marker_seen);
+  assert property (@(posedge clk) disable iff (!checking) marker_hit |-> rx_armed ##1 rx_marker_seen);
 
   a_marker_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) marker_hit |-> ctrl_slot);
+  assert property (@(posedge clk) disable iff (!checking) marker_hit |-> ctrl_slot);
 
   // width moves only at training, a marker or DISABLED
   a_width_change :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_width != $past(
+  assert property (@(posedge clk) disable iff (!checking) rx_width != $past(
       rx_width
   ) |-> $past(
       train_apply || marker_hit || disabled
   ));
 
-  // chunk count fits the width
+  // chunk count fits the counting width
   a_chunk_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (rx_width == `OLV_WIDTH_X8 |-> chunk_count == 2'd0) and
-      (rx_width == `OLV_WIDTH_X4 |-> chunk_count[1] == 1'b0));
+  assert property (@(posedge clk) disable iff (!checking)
+      (count_width == `OLV_WIDTH_X8 |-> chunk_count == 2'd0) and
+      (count_width == `OLV_WIDTH_X4 |-> chunk_count[1] == 1'b0));
+
+  // lost chunks only after a fault, never delivered
+  a_lost_slot :
+  assert property (@(posedge clk) disable iff (!checking)
+      lost_slot |-> !data_slot && !ctrl_slot && (halted || exit_wait || slot_abort || vote_abort));
+
+  // counting width differs from the receive width only in loss mode
+  a_count_width :
+  assert property (@(posedge clk) disable iff (!checking)
+      count_width != rx_width |-> halted || vote_abort);
+
+  // a flush ends every partial flit
+  a_flush_clears :
+  assert property (@(posedge clk) disable iff (!checking) flush |=> chunk_count == 2'd0);
 
   // exit realignment only after the peer went idle
   a_exit_done :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_exit_done |-> $past(rx_peer_idle));
+  assert property (@(posedge clk) disable iff (!checking) rx_exit_done |-> $past(rx_peer_idle));
 
   // coverage
   c_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) m_rx_valid && !m_rx_ready);
+  cover property (@(posedge clk) disable iff (!checking) m_rx_valid && !m_rx_ready);
   c_marker :
-  cover property (@(posedge clk) disable iff (!rst_n) marker_hit);
+  cover property (@(posedge clk) disable iff (!checking) marker_hit);
   c_vote_abort :
-  cover property (@(posedge clk) disable iff (!rst_n) vote_abort);
+  cover property (@(posedge clk) disable iff (!checking) vote_abort);
   c_exit :
-  cover property (@(posedge clk) disable iff (!rst_n) rx_exit_done);
+  cover property (@(posedge clk) disable iff (!checking) rx_exit_done);
 
 endmodule
 
@@ -194,10 +231,14 @@ bind olv_lpm_rx olv_lpm_rx_checker #(
     .slot_lock     (slot_lock),
     .slot_eidle    (slot_eidle),
     .slot_empty    (slot_empty),
+    .exit_wait     (exit_wait),
     .data_slot     (data_slot),
-    .ctrl_slot     (ctrl_slot),
-    .slot_abort    (slot_abort),
-    .vote_abort    (vote_abort),
+    .lost_slot     (lost_slot),
+    .flush         (flush),
+    .count_width   (count_width),
+    .ctrl_slot     (u_decode.ctrl_slot),
+    .slot_abort    (u_decode.slot_abort),
+    .vote_abort    (u_decode.vote_abort),
     .vote_valid    (u_decode.vote_valid),
     .marker_hit    (marker_hit),
     .train_apply   (train_apply),

@@ -43,15 +43,16 @@ def count_results(path):
     return passed, failed
 
 
-def run(lane_w, has_x2, tests, seed, waves, rtl, build_root, coverage):
+def run(lane_w, has_x2, tests, seed, waves, rtl, build_root, coverage, checker, random_init):
     build_dir = os.path.join(build_root, "verilator_w%d_x2%d" % (lane_w, has_x2))
     runner = get_runner("verilator")
     runner.build(
-        sources=[os.path.join(rtl, name) for name in SOURCES] + [CHECKER],
+        sources=[os.path.join(rtl, name) for name in SOURCES] + [checker],
         includes=[rtl],
         hdl_toplevel="olv_lpm_rx",
         parameters={"LANE_W": lane_w, "HAS_X2": has_x2},
-        build_args=["--assert", "-Wno-fatal", "-Wno-LATCH", "-Wno-MULTIDRIVEN"]
+        build_args=["--assert", "-Wno-fatal", "-Wno-LATCH", "-Wno-MULTIDRIVEN",
+                    "--x-assign", "unique", "--x-initial", "unique"]
         + (["--trace-fst", "--trace-structs"] if waves else [])
         + (["--coverage-line", "--coverage-toggle"] if coverage else []),
         build_dir=build_dir,
@@ -73,6 +74,8 @@ def run(lane_w, has_x2, tests, seed, waves, rtl, build_root, coverage):
         },
         results_xml=results,
         waves=waves,
+        plusargs=["+verilator+rand+reset+%d" % (2 if random_init else 0),
+                  "+verilator+seed+%d" % (seed + 1)],
     )
     return count_results(results)
 
@@ -86,6 +89,9 @@ def main():
     parser.add_argument("--waves", action="store_true")
     parser.add_argument("--coverage", action="store_true", help="line and toggle coverage")
     parser.add_argument("--rtl", default=RTL, help="RTL folder, such as a copy with a planted fault")
+    parser.add_argument("--checker", default=CHECKER, help="checker source, such as a copy")
+    parser.add_argument("--zero-init", action="store_true",
+                        help="start every flop from zero instead of a random value (diagnosis)")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "rx"), help="build folder")
     args = parser.parse_args()
 
@@ -97,7 +103,8 @@ def main():
     for lane_w, has_x2, only in runs:
         tests = args.test if args.test else ([only] if only else None)
         passed, failed = run(lane_w, has_x2, tests, args.seed, args.waves,
-                             os.path.abspath(args.rtl), os.path.abspath(args.build), args.coverage)
+                             os.path.abspath(args.rtl), os.path.abspath(args.build), args.coverage,
+                             os.path.abspath(args.checker), not args.zero_init)
         total_passed += passed
         total_failed += failed
     print("rx: %d passed, %d failed" % (total_passed, total_failed))

@@ -91,6 +91,7 @@ class Scenario:
         self.latencies = []
         self.unlocked = set()
         self.garbled = set()
+        self.slips = {}
         self.width = X8
         self.train_lanes = 0
         self.guard = {}
@@ -259,6 +260,11 @@ class Scenario:
         for cycle in range(first, last + 1):
             self.unlocked.add((lane, cycle))
 
+    def slip(self, lane, arrival, sender):
+        """The lane shows, locked, the word of another sender cycle at the
+        arrival cycle, as a PHY does in its first locked cycle."""
+        self.slips[(lane, arrival)] = sender
+
     def idle_detect(self, lane, first, last):
         """Sender cycles first..last of the lane arrive with idle detected."""
         for cycle in range(first, last + 1):
@@ -283,6 +289,10 @@ class Scenario:
                                                    0, 0, None)
                 else:
                     table[arrival][lane] = Arrival(entry[0], entry[1], 1, 0, cycle)
+        for (lane, arrival), sender in self.slips.items():
+            entry = self.sends[sender][lane]
+            if arrival < cycles and entry is not None:
+                table[arrival][lane] = Arrival(entry[0], entry[1], 1, 0, sender)
         return table
 
 
@@ -333,6 +343,9 @@ class RxModel:
         self.presented = None
         self.present_cycle = None
         self.vote_abort_next = False
+        self.vote_switch = None
+        self.count_width = None
+        self.tainted = set()
         self.exit_wait = False
         self.peer_idle = 0
         self.exit_start = 0
@@ -349,7 +362,7 @@ class RxModel:
                     latest = None
                     continue
                 word = record.word & ((1 << 40) - 1)
-                if (record.ctrl and block_ok(word) and block_type(word) in (TRAIN, FTS)
+                if (self._settled(arrival, lane) and record.ctrl and block_ok(word) and block_type(word) in (TRAIN, FTS)
                         and (word >> 11) & 7 == lane):
                     latest = arrival - record.sent
             if latest is None:
@@ -373,8 +386,8 @@ class RxModel:
                 for lane in range(NUM_LANES):
                     record = self.table[cycle][lane]
                     word = record.word & ((1 << 40) - 1)
-                    if (record.lock and record.ctrl and block_ok(word) and block_type(word) == TRAIN
-                            and (word >> 11) & 7 == lane):
+                    if (self._settled(cycle, lane) and record.ctrl and block_ok(word)
+                            and block_type(word) == TRAIN and (word >> 11) & 7 == lane):
                         exp.lane_trains.append((cycle + 1, lane))
                         if found is None:
                             found = (word >> 14) & 3
@@ -392,14 +405,16 @@ class RxModel:
             self.peer_idle = levels["rx_peer_idle"]
             # the exit realignment lands inside the FTS run, whose slots the
             # model ignores, so any cycle there gives the same result
-            if self.exit_wait == "wait":
-                for first_fts, fts_count in sc.exit_fts:
+            # the FTS run of this exit is the latest one started
+            started = [entry for entry in sc.exit_fts if entry[0] <= cycle]
+            if self.exit_wait == "wait" and started:
+                for first_fts, fts_count in [max(started)]:
                     lanes = LANES_OF[self.width]
                     new_latency = max(self.latency, max(sc.latencies[first_fts][lane]
                                                         for lane in range(lanes)))
                     fresh = all(self._valid_fts(lane, self.exit_start, cycle)
                                 for lane in range(lanes))
-                    if cycle == first_fts + new_latency + 3 and fresh:
+                    if cycle >= first_fts + new_latency + 3 and fresh:
                         exp.realign_steps.append(new_latency - self.latency)
                         self.latency = new_latency
                         self.exit_wait = False
@@ -427,6 +442,8 @@ class RxModel:
                     self.width = width
                     self.latency = max(offsets.values())
                     self.halted = False
+                    self.count_width = None
+                    self.tainted = set()
                     self.pending = None
                     self.exit_wait = False
             if pulses.get("dsk_up_req"):
@@ -446,10 +463,15 @@ class RxModel:
                 self.exit_wait = "wait"
                 self.exit_start = cycle + 1
             if not levels["rx_peer_idle"]:
+                # an exit given up by the power control halts until training
+                if self.exit_wait and not disabled:
+                    self.halted = True
                 self.exit_wait = False
             if disabled:
                 self.width = WIDTH_NONE
                 self.halted = True
+                self.count_width = None
+                self.tainted = set()
                 self.armed = None
                 self.exit_wait = False
                 self.pending = None
@@ -467,10 +489,16 @@ class RxModel:
         for arrival in range(first, last):
             record = self.table[arrival][lane]
             word = record.word & ((1 << 40) - 1)
-            if (record.lock and record.ctrl and block_ok(word) and block_type(word) == FTS
-                    and (word >> 11) & 7 == lane):
+            if (self._settled(arrival, lane) and record.ctrl and block_ok(word)
+                    and block_type(word) == FTS and (word >> 11) & 7 == lane):
                 return True
         return False
+
+    def _settled(self, arrival, lane):
+        """Locked in this cycle and the one before, after the reset release.
+        The first locked cycle may still carry the latency from before the lock."""
+        return (arrival > self.reset_release and self.table[arrival][lane].lock
+                and self.table[arrival - 1][lane].lock)
 
     def _prune(self, cycle):
         """Reports that a reset starting at cycle swallows. Registered
@@ -526,7 +554,12 @@ class RxModel:
             if check_en:
                 exp.peer_trains.append(cycle + 1)
 
-        if self.exit_wait or disabled or (self.halted and not vote_abort):
+        if disabled:
+            if train_seen:
+                self.armed = None
+            return
+        if self.exit_wait or (self.halted and not vote_abort):
+            self._lost(cycle, sender, records, False)
             if train_seen:
                 self.armed = None
             return
@@ -538,24 +571,20 @@ class RxModel:
         elif ctrl_bits == {1} and self.chunks:
             abort = True
         if vote_abort:
-            # slot after a failed control slot: its chunk is dropped with the flit
-            if not abort and ctrl_bits == {0}:
-                self._drop(cycle + 1)
-            elif self.chunks:
-                self._drop(cycle + 1)
-            self.chunks = 0
-            self.marked = False
+            # slot after a failed control slot: never delivered, counted as lost
+            switched = self.vote_switch is not None
+            if switched:
+                self.count_width = self.vote_switch
+            self.vote_switch = None
+            self._lost(cycle, sender, records, switched)
             if train_seen:
                 self.armed = None
             return
         if abort:
             if check_en:
                 exp.faults.append(cycle)
-            if self.chunks:
-                self._drop(cycle + 1)
-            self.chunks = 0
-            self.marked = False
             self.halted = True
+            self._lost(cycle, sender, records, False)
             if train_seen:
                 self.armed = None
             return
@@ -565,6 +594,44 @@ class RxModel:
             self._control(cycle, sender, records, check_en)
         if train_seen:
             self.armed = None
+
+    def _lost(self, cycle, sender, records, switched):
+        """A slot from the fault on: a trusted lane of the counting width with
+        data makes it a chunk of a dropped flit, anything else ends the flit."""
+        width = self.count_width or self.width
+        good = [record.lock and not record.eidle for record in records]
+        trusted = [good[lane] and lane not in self.tainted for lane in range(len(records))]
+        # the lowest trusted lane of the counting width decides
+        chunk = False
+        for lane in range(min(len(records), LANES_OF[width])):
+            if trusted[lane]:
+                chunk = not records[lane].ctrl
+                break
+        marker_part = False
+        if self.armed is not None and not chunk:
+            expected = make_block(make_message(MARKER, self.sc.slot_counter(sender),
+                                               (self.armed[0] & 3) | ((self.armed[1] & 3) << 2)))
+            marker_part = any(trusted[lane] and (records[lane].word & ((1 << 40) - 1)) == expected
+                              for lane in range(len(records)))
+        if not self.exit_wait:
+            for lane in range(len(records)):
+                if not good[lane]:
+                    self.tainted.add(lane)
+        if chunk:
+            self.chunks += 1
+            if self.chunks * LANES_OF[width] == NUM_LANES:
+                self.chunks = 0
+                self.marked = False
+                self._drop(cycle + 1)
+            else:
+                self.marked = True
+            return
+        if self.chunks:
+            self._drop(cycle + 1)
+        self.chunks = 0
+        self.marked = False
+        if marker_part and not switched and not self.exit_wait:
+            self.count_width = self.armed[0]
 
     def _data(self, cycle, sender, records, held):
         exp = self.exp
@@ -641,10 +708,14 @@ class RxModel:
                 if check_en:
                     exp.faults.append(cycle)
                 self.vote_abort_next = True
+                # a marker seen on some lane still switched the peer
+                if any(word == expected for word in words):
+                    self.vote_switch = self.armed[0]
             return
         if block_type(winner) == MARKER and not marker_hit:
             if check_en:
                 exp.faults.append(cycle)
             self.vote_abort_next = True
+            self.vote_switch = (winner >> 11) & 3
             return
         exp.messages.append((winner, cycle))

@@ -548,6 +548,131 @@ async def test_l0s_exit(dut):
 
 
 @cocotb.test()
+async def test_l0s_exit_slip(dut):
+    """L0s exit where the last lane to lock shows, in its first locked cycle,
+    an FTS at the latency it had before: only later FTS blocks place it."""
+    start_clock(dut)
+    for width in WIDTHS:
+        for change in (1, -1):
+            rng = rng_for("slip%d%d" % (width, change))
+            sc = Scenario(rng, LANE_W, skews=[1] * 8)
+            bring_up(sc, width)
+            sc.traffic(8)
+            lanes = LANES_OF[width]
+            eidle_slot = sc.control(lambda counter: make_message(EIDLE, counter, 0))
+            sc.idle(8)
+            follow = eidle_slot + max(sc.latency) + 3
+            sc.set_level(follow, rx_check_en=0, rx_peer_idle=1)
+            sc.quiet(12)
+            last = lanes - 1
+            new_latency = sc.latency[last] + change
+            sc.set_latency(last, new_latency)
+            first_fts = sc.now
+            fts_count = 8
+            sc.exit_fts.append((first_fts, fts_count))
+            for lane in range(lanes):
+                sc.unlock(lane, first_fts, first_fts + (2 if lane == last else 0))
+            # first locked cycle of the last lane, still at the old latency
+            lock_arrival = first_fts + 3 + new_latency
+            sc.slip(last, lock_arrival, lock_arrival - (new_latency - change))
+            sc.fts(fts_count)
+            sc.traffic(10)
+            sc.set_level(sc.now, rx_peer_idle=0, rx_check_en=1)
+            sc.traffic(6)
+            cycles = finish(sc)
+            exp = await run_scenario(dut, sc, cycles, "l0s slip %s %+d" % (WIDTH_NAMES[width], change))
+            assert not exp.faults, "l0s slip: the model expects a fault"
+
+
+def flits_between(sc, first, last):
+    """Flits with a chunk sent in sender cycles first to last - 1."""
+    return {sc.meta[cycle]["flit"] for cycle in range(first, last) if sc.meta[cycle]["kind"] == "data"}
+
+
+@cocotb.test()
+async def test_loss_reported(dut):
+    """After a receive fault every flit that still arrives is dropped and
+    reported once, until the peer trains, also across a lost marker."""
+    start_clock(dut)
+    for width in WIDTHS:
+        for case in ("lock", "marker_lock", "marker_vote"):
+            rng = rng_for("loss%d%s" % (width, case))
+            sc = Scenario(rng, LANE_W)
+            bring_up(sc, width)
+            sc.traffic(6, control_share=0.1)
+            lanes = LANES_OF[width]
+            new = [other for other in WIDTHS if other != width][-1]
+            if case == "lock":
+                fault = sc.now + 1
+                lane = rng.randrange(lanes)
+                sc.traffic(1, control_share=0.0)
+                sc.unlock(lane, fault, fault + 5)
+            else:
+                sc.pulse(sc.now, rx_arm=1, rx_arm_width=new, rx_arm_tag=1)
+                sc.traffic(3, control_share=0.0)
+                fault = sc.now
+                if case == "marker_lock":
+                    # the lane fails in the marker slot itself
+                    lane = rng.randrange(min(lanes, LANES_OF[new]))
+                    sc.unlock(lane, fault, fault + 5)
+                    sc.marker(new, 1)
+                else:
+                    sc.marker(new, 1, corrupt={lane: "crc" for lane in range(lanes // 2)})
+            sc.traffic(12, control_share=0.0)
+            train_start = sc.now
+            sc.set_level(sc.now + max(sc.latency), link_state=LINK_TRAINING, rx_check_en=0)
+            sc.pulse(sc.now, rx_disarm=1)
+            bring_up(sc, sc.width, start=sc.now)
+            sc.traffic(6)
+            cycles = finish(sc)
+            exp = await run_scenario(dut, sc, cycles, "loss %s %s" % (case, WIDTH_NAMES[width]))
+            # independent of the model: every flit sent from the fault to the TRAIN is reported
+            lost = flits_between(sc, fault, train_start)
+            assert exp.drops == len(lost), "loss %s %s: model expects %d drops for %d flits" % (
+                case, WIDTH_NAMES[width], exp.drops, len(lost))
+
+
+@cocotb.test()
+async def test_l0s_exit_abandoned(dut):
+    """Peer L0s exit with too few FTS blocks: the receiver never realigns,
+    the power control gives up and training starts. Nothing from the exit is
+    delivered, and the flits that arrived are reported."""
+    start_clock(dut)
+    for width in WIDTHS:
+        rng = rng_for("abandon%d" % width)
+        sc = Scenario(rng, LANE_W)
+        bring_up(sc, width)
+        sc.traffic(8)
+        lanes = LANES_OF[width]
+        eidle_slot = sc.control(lambda counter: make_message(EIDLE, counter, 0))
+        sc.idle(8)
+        follow = eidle_slot + max(sc.latency) + 3
+        sc.set_level(follow, rx_check_en=0, rx_peer_idle=1)
+        sc.quiet(12)
+        first_fts = sc.now
+        sc.exit_fts.append((first_fts, 2))
+        # every FTS arrives before lock, so no lane gets an offset
+        for lane in range(lanes):
+            sc.unlock(lane, first_fts, first_fts + 1)
+        sc.fts(2)
+        first_data = sc.now
+        sc.traffic(8, control_share=0.0)
+        give_up = sc.now + max(sc.latency)
+        sc.set_level(give_up, rx_peer_idle=0, link_state=LINK_TRAINING)
+        sc.traffic(4, control_share=0.0)
+        train_start = sc.now
+        bring_up(sc, width, start=sc.now)
+        sc.traffic(6)
+        cycles = finish(sc)
+        exp = await run_scenario(dut, sc, cycles, "l0s abandoned %s" % WIDTH_NAMES[width])
+        # independent of the model: the flits of the exit are all reported
+        lost = flits_between(sc, first_data, train_start)
+        assert exp.drops == len(lost), "l0s abandoned %s: model expects %d drops for %d flits" % (
+            WIDTH_NAMES[width], exp.drops, len(lost))
+        assert not exp.exit_data, "l0s abandoned %s: the model expects an exit" % WIDTH_NAMES[width]
+
+
+@cocotb.test()
 async def test_reset_mid_traffic(dut):
     """Reset in mid-traffic with a flit held, then training and traffic again."""
     start_clock(dut)
