@@ -27,8 +27,10 @@ Six sources ask the injector in ``olv_lpm_tx`` for control slots. Each source
 has a request (``src_req[k]``), a 32-bit message (``src_msg``, slice *k*)
 and a grant (``src_grant[k]``). The message carries the type code and
 payload; the injector fills in the slot field and the CRC, and the lane
-number of TRAIN and FTS blocks. A request is a level held until granted, and
-the message must not change while the request is high and ungranted. The
+number of TRAIN and FTS blocks. A request is a level, normally held until granted,
+and the message must not change while the request is high and ungranted.
+A source may withdraw an ungranted request (the width engine does so at
+training entry), because the grant is decided in the cycle it is given. The
 grant is high in exactly the cycle in which the block is on the lanes. A
 source that holds its request after a grant gets another block in a later
 slot, which is how training sends TRAIN in every slot.
@@ -138,7 +140,9 @@ Receive events and status
    * - ``rx_lane_train``, ``rx_train_found``
      - rx, retrain and width
      - Per-lane pulse: a valid TRAIN arrived on that lane. The found-width
-       field is that of the lowest lane with a pulse.
+       field is that of the lowest lane with a pulse. The pulse comes exactly
+       one cycle after the lane's word on ``phy_rx_data``, and the retrain
+       unit takes the TRAIN's epoch bit from that word.
    * - ``rx_peer_train``
      - rx, power
      - Pulse: a valid TRAIN arrived on an active lane while ``rx_check_en``

@@ -325,6 +325,7 @@ module olv_lpm #(
   );
 
   olv_lpm_retrain #(
+      .LANE_W (LANE_W),
       .HAS_L0S(HAS_L0S),
       .HAS_X2 (HAS_X2)
   ) u_retrain (
@@ -334,12 +335,14 @@ module olv_lpm #(
       .cfg_cfg_timeout (cfg_cfg_timeout),
       .cfg_cfg_count   (cfg_cfg_count),
       .cfg_tie_break   (cfg_tie_break),
+      .link_state      (link_state),
       .train_start     (train_start),
       .train_busy      (train_busy),
       .train_done      (train_done),
       .train_fail      (train_fail),
       .peer_l0s_cap    (peer_l0s_cap),
       .peer_x2_cap     (peer_x2_cap),
+      .phy_rx_data     (phy_rx_data),
       .phy_rx_lock     (phy_rx_lock),
       .rx_lane_train   (rx_lane_train),
       .rx_train_found  (rx_train_found),
@@ -371,6 +374,7 @@ module olv_lpm #(
       .link_state         (link_state),
       .train_start        (train_start),
       .train_done         (train_done),
+      .peer_x2_cap        (peer_x2_cap),
       .tx_width           (tx_width),
       .rx_width           (rx_width),
       .rx_msg_valid       (rx_msg_valid),

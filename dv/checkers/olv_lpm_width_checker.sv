@@ -1,0 +1,350 @@
+// Assertions on the width negotiation engine
+
+`include "olv_lpm_defs.vh"
+
+module olv_lpm_width_checker (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [               1:0] cfg_target_width,
+    input logic [              15:0] cfg_marker_deadline,
+    input logic [               2:0] link_state,
+    input logic                      train_start,
+    input logic [               1:0] tx_width,
+    input logic [               1:0] rx_width,
+    input logic                      rx_msg_valid,
+    input logic [    `OLV_MSG_W-1:0] rx_msg,
+    input logic [`OLV_NUM_LANES-1:0] phy_rx_lock,
+    input logic                      dsk_up_req,
+    input logic [               1:0] dsk_up_width,
+    input logic                      rx_arm,
+    input logic [               1:0] rx_arm_width,
+    input logic [               1:0] rx_arm_tag,
+    input logic                      rx_disarm,
+    input logic                      rx_armed,
+    input logic                      marker_req,
+    input logic [    `OLV_MSG_W-1:0] marker_msg,
+    input logic                      marker_grant,
+    input logic                      wresp_req,
+    input logic [    `OLV_MSG_W-1:0] wresp_msg,
+    input logic                      wresp_grant,
+    input logic                      wreq_req,
+    input logic [    `OLV_MSG_W-1:0] wreq_msg,
+    input logic                      wreq_grant,
+    input logic [`OLV_NUM_LANES-1:0] width_tx_wake,
+    input logic [`OLV_NUM_LANES-1:0] width_rx_wake,
+    input logic                      width_busy,
+    input logic [               3:0] width_result,
+    input logic                      ev_width_done,
+    input logic                      ev_width_fail,
+    input logic                      ev_marker_deadline,
+    input logic [               1:0] ini_state_reg
+);
+
+  function automatic logic [`OLV_NUM_LANES-1:0] lanes_of(input logic [1:0] width);
+    case (width)
+      `OLV_WIDTH_X8: return 8'hFF;
+      `OLV_WIDTH_X4: return 8'h0F;
+      `OLV_WIDTH_X2: return 8'h03;
+      default: return 8'h00;
+    endcase
+  endfunction
+
+  // decoded fields
+  logic       ini_running;
+  logic       link_l0;
+  logic       link_in_use;
+  logic       link_gone;
+  logic       rx_wreq;
+  logic [1:0] rx_tag;
+  logic [1:0] request_tag;
+  logic [1:0] request_width;
+  logic       wack_for_request;
+  logic       marker_matches;
+  logic       response_typed;
+  logic       response_is_wack;
+  logic       wack_granted;
+  logic       new_lanes_locked;
+  logic       result_failed;
+  logic       unused_msg_bits;
+
+  always_comb begin
+    ini_running = (ini_state_reg != 2'd0);
+    link_l0 = (link_state == `OLV_LINK_L0);
+    link_in_use = link_l0 || (link_state == `OLV_LINK_L1_ENTRY);
+    link_gone = (link_state == `OLV_LINK_DISABLED) || (link_state == `OLV_LINK_DOWN);
+    rx_wreq = rx_msg_valid && (rx_msg[`OLV_F_TYPE] == `OLV_BT_WREQ);
+    rx_tag = rx_msg[`OLV_F_TAG];
+    request_tag = wreq_msg[`OLV_F_TAG];
+    request_width = wreq_msg[`OLV_F_WIDTH];
+    wack_for_request = rx_msg_valid && (rx_msg[`OLV_F_TYPE] == `OLV_BT_WACK) &&
+        (rx_tag == request_tag);
+    marker_matches = (marker_msg[`OLV_F_TAG] == request_tag) &&
+        (marker_msg[`OLV_F_WIDTH] == request_width) &&
+        (marker_msg[`OLV_F_TYPE] == `OLV_BT_MARKER);
+    response_is_wack = (wresp_msg[`OLV_F_TYPE] == `OLV_BT_WACK);
+    response_typed = response_is_wack || (wresp_msg[`OLV_F_TYPE] == `OLV_BT_WNAK);
+    wack_granted = wresp_grant && response_is_wack;
+    new_lanes_locked = ((phy_rx_lock & width_rx_wake) == width_rx_wake);
+    result_failed = (width_result == `OLV_WRES_NAK) || (width_result == `OLV_WRES_TIMEOUT) ||
+        (width_result == `OLV_WRES_ABORT) || (width_result == `OLV_WRES_REFUSED);
+    unused_msg_bits = ^{rx_msg[`OLV_MSG_W-1:15], rx_msg[12:8]};
+  end
+
+  // Responder history kept here: the tag that armed the receiver, and the
+  // last response granted. Training forgets both.
+  logic        armed_tag_valid;
+  logic [ 1:0] armed_tag;
+  logic        last_response_valid;
+  logic [31:0] last_response;
+  logic        repeat_response;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || train_start || !link_in_use) begin
+      armed_tag_valid     <= 1'b0;
+      last_response_valid <= 1'b0;
+    end else begin
+      if (rx_arm) begin
+        armed_tag_valid <= 1'b1;
+        armed_tag       <= rx_arm_tag;
+      end else if (rx_wreq && armed_tag_valid && (rx_tag != armed_tag)) begin
+        armed_tag_valid <= 1'b0;
+      end
+      if (wresp_grant) begin
+        last_response_valid <= 1'b1;
+        last_response       <= wresp_msg;
+      end else if (rx_wreq && last_response_valid && (rx_tag != last_response[`OLV_F_TAG])) begin
+        last_response_valid <= 1'b0;
+      end
+    end
+  end
+
+  // last-cycle copies, to keep the properties short
+  logic        last_valid;
+  logic [ 1:0] last_request_tag;
+  logic [ 1:0] last_target;
+  logic [ 1:0] last_tx_width;
+  logic        last_wack_for_request;
+  logic        last_repeat_response;
+  logic        last_rx_wreq;
+  logic        last_lanes_locked;
+  logic        last_marker_grant;
+  logic        last_wack_granted;
+  logic [ 1:0] last_response_tag;
+  logic [ 1:0] last_response_width;
+  logic [15:0] last_deadline;
+
+  always_ff @(posedge clk) begin
+    last_valid            <= rst_n;
+    last_request_tag      <= request_tag;
+    last_target           <= cfg_target_width;
+    last_tx_width         <= tx_width;
+    last_wack_for_request <= wack_for_request;
+    last_repeat_response  <= repeat_response;
+    last_rx_wreq          <= rx_wreq;
+    last_lanes_locked     <= new_lanes_locked;
+    last_marker_grant     <= marker_grant;
+    last_wack_granted     <= wack_granted;
+    last_response_tag     <= wresp_msg[`OLV_F_TAG];
+    last_response_width   <= wresp_msg[`OLV_F_WIDTH];
+    last_deadline         <= cfg_marker_deadline;
+  end
+
+  // cycles since the receiver was armed, while the deadline value holds
+  logic [16:0] since_arm;
+  logic        deadline_steady;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_arm       <= '1;
+      deadline_steady <= 1'b0;
+    end else if (rx_arm) begin
+      since_arm       <= 17'd1;
+      deadline_steady <= 1'b1;
+    end else begin
+      if (since_arm != '1) begin
+        since_arm <= since_arm + 17'd1;
+      end
+      if (cfg_marker_deadline != last_deadline) begin
+        deadline_steady <= 1'b0;
+      end
+    end
+  end
+
+  assign repeat_response = wresp_grant && last_response_valid &&
+      (wresp_msg[`OLV_F_TAG] == last_response[`OLV_F_TAG]);
+
+  // one negotiation per direction, with a fresh tag each
+  a_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wreq_req && marker_req));
+
+  a_request_in_negotiation :
+  assert property (@(posedge clk) disable iff (!rst_n) wreq_req || marker_req |-> ini_running);
+
+  a_tag_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ini_running |=> !ini_running || request_tag == last_request_tag);
+
+  a_tag_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ini_running ##1 ini_running |-> request_tag == last_request_tag + 2'd1);
+
+  a_start_in_l0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ini_running ##1 ini_running |-> request_width == last_target &&
+      request_width != last_tx_width);
+
+  a_start_only_in_l0 :
+  assert property (@(posedge clk) disable iff (!rst_n) !ini_running && !link_l0 |=> !ini_running);
+
+  a_marker_matches_request :
+  assert property (@(posedge clk) disable iff (!rst_n) marker_req |-> marker_matches);
+
+  // the marker only after a WACK for the running tag
+  a_marker_after_wack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !marker_req ##1 marker_req |-> last_wack_for_request);
+
+  a_marker_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      marker_req && !marker_grant && !train_start && link_in_use |=> marker_req);
+
+  // requests keep their message until granted
+  a_wreq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wreq_req && !wreq_grant ##1 wreq_req |-> $stable(
+      wreq_msg
+  ));
+
+  a_marker_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      marker_req && !marker_grant ##1 marker_req |-> $stable(
+      marker_msg
+  ));
+
+  a_wresp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wresp_req && !wresp_grant ##1 wresp_req |-> $stable(
+      wresp_msg
+  ));
+
+  a_wresp_type :
+  assert property (@(posedge clk) disable iff (!rst_n) wresp_req |-> response_typed);
+
+  a_wack_no_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wresp_req && response_is_wack |-> wresp_msg[`OLV_F_REASON] == 3'd0);
+
+  // arming only on the first WACK of a new tag
+  a_arm_after_wack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wack_granted |=> rx_arm || last_repeat_response || last_rx_wreq);
+
+  a_arm_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_arm |-> last_valid && last_wack_granted && rx_arm_tag == last_response_tag &&
+      rx_arm_width == last_response_width);
+
+  a_arm_once_per_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_arm |-> !(armed_tag_valid && armed_tag == rx_arm_tag));
+
+  a_arm_not_disarm :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rx_arm && rx_disarm));
+
+  a_repeat_identical :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      repeat_response |-> wresp_msg == last_response);
+
+  // a local training never disarms
+  a_train_keeps_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) train_start && !link_gone |=> !rx_disarm);
+
+  a_train_withdraws :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      train_start |=> !wreq_req && !marker_req && !wresp_req);
+
+  // lanes woken only for an upshift, and only outside the active set
+  a_tx_wake_running :
+  assert property (@(posedge clk) disable iff (!rst_n) width_tx_wake != '0 |-> ini_running);
+
+  a_tx_wake_new_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) (width_tx_wake & lanes_of(tx_width)) == '0);
+
+  a_tx_wake_target :
+  assert property (@(posedge clk) disable iff (!rst_n) (width_tx_wake & ~lanes_of(
+      request_width
+  )) == '0);
+
+  a_rx_wake_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) width_rx_wake != '0 |-> width_busy);
+
+  a_deskew_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsk_up_req |-> last_valid && last_lanes_locked && dsk_up_width > rx_width);
+
+  // status
+  a_busy_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_armed || ini_running |-> width_busy);
+
+  a_events_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ev_width_done && ev_width_fail));
+
+  a_done_after_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_width_done |-> last_marker_grant && width_result == `OLV_WRES_DONE);
+
+  a_fail_result :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_width_fail |-> result_failed);
+
+  a_result_on_event :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      width_result
+  ) |-> ev_width_done || ev_width_fail);
+
+  // the deadline runs from the first WACK and is never restarted
+  a_deadline_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_marker_deadline && deadline_steady |-> since_arm == {1'b0, cfg_marker_deadline} + 17'd1);
+
+  a_deadline_disarms :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_marker_deadline |-> rx_disarm);
+
+endmodule
+
+bind olv_lpm_width olv_lpm_width_checker u_width_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .cfg_target_width   (cfg_target_width),
+    .cfg_marker_deadline(cfg_marker_deadline),
+    .link_state         (link_state),
+    .train_start        (train_start),
+    .tx_width           (tx_width),
+    .rx_width           (rx_width),
+    .rx_msg_valid       (rx_msg_valid),
+    .rx_msg             (rx_msg),
+    .phy_rx_lock        (phy_rx_lock),
+    .dsk_up_req         (dsk_up_req),
+    .dsk_up_width       (dsk_up_width),
+    .rx_arm             (rx_arm),
+    .rx_arm_width       (rx_arm_width),
+    .rx_arm_tag         (rx_arm_tag),
+    .rx_disarm          (rx_disarm),
+    .rx_armed           (rx_armed),
+    .marker_req         (marker_req),
+    .marker_msg         (marker_msg),
+    .marker_grant       (marker_grant),
+    .wresp_req          (wresp_req),
+    .wresp_msg          (wresp_msg),
+    .wresp_grant        (wresp_grant),
+    .wreq_req           (wreq_req),
+    .wreq_msg           (wreq_msg),
+    .wreq_grant         (wreq_grant),
+    .width_tx_wake      (width_tx_wake),
+    .width_rx_wake      (width_rx_wake),
+    .width_busy         (width_busy),
+    .width_result       (width_result),
+    .ev_width_done      (ev_width_done),
+    .ev_width_fail      (ev_width_fail),
+    .ev_marker_deadline (ev_marker_deadline),
+    .ini_state_reg      (ini_state_reg)
+);
