@@ -43,12 +43,13 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	$(ELAB_CHECK) --top $(TOP) -f $(FILE_LIST_$*)
 
 # test: every run of dv/tests.list and dv/unit/*/tests.list on the simulator
+# (ONLY=REGEX keeps the runs whose name matches)
 TEST_DIR = $(BUILD)/test
 
 test:
 	rm -rf $(TEST_DIR)
 	mkdir -p $(TEST_DIR)
-	python3 dv/regress.py rules --out $(TEST_DIR) --command "$(SIM_COCOTB)" > $(TEST_DIR)/runs.mk
+	python3 dv/regress.py rules --out $(TEST_DIR) --command "$(SIM_COCOTB)" --only "$(ONLY)" > $(TEST_DIR)/runs.mk
 	$(MAKE) --no-print-directory -f $(TEST_DIR)/runs.mk -j$(JOBS) all
 	python3 dv/regress.py summary --out $(TEST_DIR)
 

@@ -81,12 +81,12 @@ def design_files():
 
 def top_parameters(top, files):
     """Parameter names in the header of module top."""
-    pattern = re.compile(r"\bmodule\s+%s\b(.*?)\)\s*\(" % re.escape(top), re.S)
+    pattern = re.compile(r"\bmodule\s+%s\b\s*(#\s*\((.*?)\)\s*)?\(" % re.escape(top), re.S)
     for path in files:
         with open(path) as handle:
             match = pattern.search(handle.read())
         if match:
-            return set(re.findall(r"\bparameter\s+(?:\w+\s+)?(\w+)\s*=", match.group(1)))
+            return set(re.findall(r"\bparameter\s+(?:\w+\s+)?(\w+)\s*=", match.group(2) or ""))
     raise ValueError("no source declares module %s" % top)
 
 
@@ -154,7 +154,7 @@ def benches_without_list():
 
 
 def rules(args):
-    runs = read_lists()
+    runs = [run for run in read_lists() if re.search(args.only, run.name)]
     out_dir = os.path.abspath(args.out)
     targets = []
     lines = []
@@ -262,6 +262,7 @@ def main():
     make_rules = commands.add_parser("rules", help="write run folders and print make rules")
     make_rules.add_argument("--out", required=True)
     make_rules.add_argument("--command", required=True, help="command that runs one run folder")
+    make_rules.add_argument("--only", default="", help="run only the runs whose name matches this regular expression")
     count = commands.add_parser("summary", help="count the results of every run")
     count.add_argument("--out", required=True)
     args = parser.parse_args()

@@ -247,7 +247,7 @@ module olv_lpm_regs #(
       resp_timeout_reg     <= 12'd256;
       retry_count_reg      <= 3'd3;
       upshift_timeout_reg  <= 16'd4096;
-      marker_deadline_reg  <= 16'd8192;
+      marker_deadline_reg  <= 16'd20480;
       l1_hs_timeout_reg    <= 16'd1024;
     end else begin
       if (wr_l0s_idle) begin

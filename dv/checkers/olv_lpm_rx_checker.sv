@@ -162,12 +162,12 @@ module olv_lpm_rx_checker #(
   a_marker_slot :
   assert property (@(posedge clk) disable iff (!checking) marker_hit |-> ctrl_slot);
 
-  // width moves only at training, a marker or DISABLED
+  // width moves only at reset, training, a marker or DISABLED
   a_width_change :
   assert property (@(posedge clk) disable iff (!checking) rx_width != $past(
       rx_width
   ) |-> $past(
-      train_apply || marker_hit || disabled
+      !rst_n || train_apply || marker_hit || disabled
   ));
 
   // chunk count fits the counting width

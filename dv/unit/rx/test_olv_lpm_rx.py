@@ -23,10 +23,10 @@ from rx_model import (
     make_message,
 )
 
-LANE_W = int(os.environ.get("LANE_W", "40"))
-SEED = int(os.environ.get("RX_SEED", "1"))
+LANE_W = int(os.environ.get("OLV_LANE_W", "40"))
+SEED = int(os.environ.get("OLV_SEED", "1"))
 CLOCK_NS = 4
-HAS_X2 = int(os.environ.get("HAS_X2", "1"))
+HAS_X2 = 0 if os.environ.get("OLV_BUILD", "default") == "no_x2" else 1
 WIDTH_NAMES = {X2: "x2", X4: "x4", X8: "x8"}
 
 # widths of the build under test
