@@ -1,0 +1,299 @@
+Olivares-LPM test plan
+======================
+
+The top-level tests run two ports, A and B, joined back to back through a
+Python model of the PHY and the channel. Each port has a link-layer model on
+its flit streams and an APB master on its registers. Expected values come
+from a transaction-level model of the pair, written from the interface
+specification, and from a flit scoreboard per direction. The tests are
+cocotb modules under ``dv/tests`` and the runs are listed in
+``dv/tests.list``, which ``make test`` reads.
+
+Testbench
+---------
+
+The wrapper ``olv_lpm_pair_tb`` holds the two instances with their ports
+exposed under ``a_`` and ``b_`` prefixes, so a pair can mix builds. The clock
+and both resets are driven from Python. Every run starts from a random
+initial state of the design's flops.
+
+.. list-table:: Models
+   :header-rows: 1
+
+   * - Model
+     - What it does
+   * - PHY and channel
+     - One lane bus per direction. Each lane's latency is drawn at every lock
+       from a window of three cycle counts (4 to 6 cycles). A lane locks
+       10 to 40 cycles after its receiver reports P0 while the far
+       transmitter drives it, and relocks in 2 to 5 cycles after a short
+       electrical idle such as L0s. Power-state requests are acknowledged
+       after a latency, with a P0s exit latency drawn once per test between
+       4 and 16 cycles. Electrical idle is reported while the far end does
+       not drive a lane. Faults: a lane that never locks, a lane whose PHY
+       never acknowledges a power request, loss of lock for a number of
+       cycles, and a bit flipped in the low 40 bits of chosen control blocks
+       on chosen lanes.
+   * - Link layer
+     - A source presents flits that carry a sequence number and a hash of it
+       in every other bit, so a partial or spliced flit never passes. It
+       keeps valid/ready and can run at full rate, at a random rate, or
+       present one flit in a chosen cycle. A sink holds ``m_rx_ready`` low
+       when a test asks. The quiesce agent acknowledges only when its port
+       holds no flit and every flit sent has reached the far end, and can
+       instead never acknowledge, withdraw after some cycles, or wait a
+       fixed delay.
+   * - Scoreboard
+     - Every flit is delivered once, in order and whole. A missing flit must
+       be matched by an ``ll_rx_drop`` pulse, and a drop is accepted only
+       while a test allows it (a training caused by a fault or a receive
+       hold). Across a reset of one port, flits in flight at the reset may
+       be lost without a report, but never duplicated or reordered.
+   * - Reference model
+     - Predicts each port's link state, both widths and the last
+       width-change result from the build options, the lane faults and the
+       software writes. It is compared with ``STATUS`` and ``ll_link_up``
+       at every check point of a test, and a match must still hold 200
+       cycles later.
+
+The bench also checks on every cycle that the link-layer outputs, the
+transmit electrical idle and the power requests are quiet in reset and in
+the cycle after it, that no lane leaves electrical idle while its PHY does
+not report P0, that no receive request carries P0s, that no port requests
+P1 on every lane for L1 before its link layer acknowledged the quiesce, and
+that a held receive flit stays unchanged. A cycle watchdog fails a test
+after 20,000 cycles without any change at the ports.
+
+Register timeouts are scaled to the bench: ``LOCK_TIMEOUT`` and
+``CFG_TIMEOUT`` 400, ``RESP_TIMEOUT`` 96 with 3 retries, ``UPSHIFT_TIMEOUT``
+400, ``L1_HS_TIMEOUT`` 160, ``L0S_IDLE`` 64, ``L1_IDLE`` 2,000,
+``FTS_COUNT`` 16 and ``EXIT_TIMEOUT`` 96. ``MARKER_DEADLINE`` is the
+smallest value that the specification's relation allows, 2,144, so that a
+WACK lost on an upshift is recovered by the initiator's retry. With a
+shorter deadline the responder disarms first, and the MARKER that follows
+the resent WACK is a receive fault. Every other relation of the
+specification's Timeouts section holds for the PHY model's times, except
+where a test breaks one on purpose (``fts_count_too_small`` and
+``training_during_l1_guard``).
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Test
+     - Checks
+   * - ``test_x8_traffic``
+     - ``x8_full_rate``
+     - ``ID`` and ``CAP`` per build, training to x8 in both directions, and
+       a flit taken in every cycle at x8 in both directions with nothing
+       lost.
+   * - ``test_registers``
+     - ``register_map``, ``status_counters_and_interrupts``
+     - Reset values, writable fields and reserved bits, read-only
+       registers, ``CMD`` reading zero, unmapped addresses with
+       ``s_apb_pslverr``, ``LANE_STATUS`` in L0, W1C interrupt status and
+       ``irq``, counters cleared by a write, residency counters by build.
+   * - ``test_training``
+     - ``clean_training``, ``dead_lane_training``,
+       ``power_never_acknowledged``
+     - Training with random lock times and latencies. Every lane in turn
+       never locks, in one direction or in both, and the link must reach the
+       widest working width (x4 for lanes 4 to 7, x2 for lanes 2 and 3) or
+       LINK_DOWN (lanes 0 and 1, or lanes 2 and 3 without x2) within the
+       training bound, followed by the failed upshift toward x8. The same
+       with a lane whose PHY never acknowledges a transmit or receive power
+       request.
+   * - ``test_retrain``
+     - ``requested_retrain_zero_loss``, ``receive_ready_holds``
+     - Retraining by ``ll_retrain_req`` and ``CMD.RETRAIN`` under traffic
+       with nothing lost. Receive holds of 1 to 5 cycles at x8, x4 and x2
+       with the drops accounted for.
+   * - ``test_reset``
+     - ``reset_in_mid_traffic``, ``disable_in_mid_traffic``
+     - Reset of A or B alone under traffic. The access in the first cycle
+       out of reset (a read of ``ID`` or a write of ``L0S_IDLE``) completes
+       without wait states, the presented flit is not taken before L0, and
+       the link comes back with nothing duplicated. Flits from the reset
+       port must arrive or be reported by the peer. Clearing ``ENABLE``
+       under traffic gives DISABLED at once, the presented flit stays
+       presented and untaken, and the link comes back after ``ENABLE``.
+   * - ``test_width``
+     - ``random_width_changes``
+     - Use case 1: 40 width changes per seed under random traffic, in one or
+       both directions at once, with the downshift and upshift targets
+       measured on the first 16.
+   * -
+     - ``upshift_lock_and_skew``
+     - Use case 2: upshifts from x2 and x4 whose new lanes lock at random
+       times and at the opposite end of the latency window from the old
+       lanes, then a new lane that never locks, ending in WNAK at the old
+       width with ``CNT_WIDTH_FAIL`` and ``IRQ_STATUS`` bit 4.
+   * -
+     - ``corrupted_width_blocks``, ``marker_corrupted_on_fewer_than_half``
+     - WREQ, WACK and WNAK corrupted on fewer than half and on exactly half
+       of the lanes at x8, x4 and x2, and MARKER on fewer than half. Fewer
+       than half changes nothing. Exactly half costs one retry, and
+       ``CNT_REJECT`` counts the slot.
+   * -
+     - ``retrain_around_wack``, ``last_wack_lost``,
+       ``tag_repeated_after_reset``
+     - A requested training at eight points around the WACK, from either
+       end, with nothing lost. Every WACK lost, ending in "timed out" and
+       the responder's marker deadline. A width change with tag 0 after
+       port A was reset.
+   * - ``test_faults``
+     - ``loss_of_lock_under_traffic``, ``marker_corrupted_on_half``,
+       ``loss_of_lock_during_marker``, ``fts_count_too_small``
+     - Trainings caused by faults under traffic, where flits in flight may
+       be dropped, each whole and reported: lock lost on a random lane, a
+       MARKER corrupted on exactly half of the lanes at x8, x4 and x2 (a
+       receive fault at the armed receiver, counted in ``CNT_REJECT``), lock
+       lost one cycle before, in and after the MARKER slot, and receivers
+       that relock after the last FTS. Each ends back in L0 at the
+       predicted widths.
+   * - ``test_l1``
+     - ``l1_entry_and_wake``
+     - L1 at both ends after the idle timer, with every lane in P1, then a
+       wake by a flit or ``CMD.WAKE`` at either end or by ``CMD.RETRAIN``.
+   * -
+     - ``l1_never_with_link_layer_busy``, ``l1_withdrawal``
+     - A link layer that never acknowledges, as requester and as answerer
+       (L1NAK reason 3), and one that withdraws. L1 is not entered and
+       ``IRQ_STATUS`` bit 8 is set.
+   * -
+     - ``crossed_l1_requests``
+     - Both idle timers expire together, the requests cross, and each
+       tie-break pair gives L1 or, for equal values, L1NAK reason 4 at both
+       ends.
+   * -
+     - ``l1_request_crossing_upshift``, ``flit_in_l1_idle_expiry_cycle``
+     - An L1 request crossing the peer's upshift (where the requests did
+       cross, the upshift must complete and the requester abandon L1), and
+       a flit presented around the L1 timer's expiry cycle.
+   * - ``test_l1_reset``
+     - ``reset_while_peer_in_l1``
+     - A reset of port A or B while the other is in L1. The other stays in
+       L1 while the reset port is disabled, and both train back to L0 once
+       it is enabled.
+   * -
+     - ``l1_withdrawn_after_answer``, ``peer_eidle_lost_in_l1_guard``,
+       ``training_during_l1_guard``
+     - Two of the specification's model-checked cases. The requester
+       withdraws after the peer's L1ACK has left and then sends a WREQ,
+       which the answering end takes as the end of its L1 entry. The
+       answering end's EIDLE is corrupted on half of the lanes, so the
+       requester trains during its guard while the peer is in L1, and both
+       come back through electrical-idle exit. In a third case port A's
+       lanes report P1 only after its L1 wait has expired.
+   * - ``test_l0s``
+     - ``l0s_exit_latency``
+     - L0s entry at x8 and x4 with ``STATUS`` showing L0s at the
+       transmitter and the follower at the receiver, and the exit latency
+       against its target with ``FTS_COUNT`` FTS slots sent.
+   * -
+     - ``p0_never_acknowledged_on_exit``, ``flit_in_idle_expiry_cycle``,
+       ``l1_and_l0s_expire_together``
+     - A lane that stays in P0s on exit ends in training at x4 with nothing
+       lost. A flit in or before the L0s timer's expiry cycle keeps the
+       transmitter in L0, and one that comes during the entry is taken
+       within the exit target counted from the end of the entry. When the
+       L0s and L1 timers expire together, L1 is requested.
+   * - ``test_mixed``
+     - ``x2_refused_between_builds``, ``x2_training_is_link_down``
+     - Port A built without x2 and port B with it. A target of x2 is refused
+       locally at both ends, and a lane failure that makes B's receiver
+       train at x2 ends in LINK_DOWN at both ends.
+
+Most runs use ``LANE_W`` 40. Every shipped build also runs
+``test_x8_traffic`` at ``LANE_W`` 320.
+
+Targets
+-------
+
+The tests measure the targets of the requirements at the pins, as the
+interface specification defines them, with ``s_tx_valid`` held high, and
+fail when one is missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Limit
+     - Measured as
+   * - Downshift stall
+     - 8 cycles
+     - Cycles in which lane 0 carries IDLE, WREQ or MARKER, from the WREQ
+       slot to the MARKER slot of the initiator.
+   * - Upshift
+     - 16 cycles
+     - From the cycle by which the WACK has reached every active receive
+       lane of the initiator to the first data slot after the MARKER.
+   * - L0s exit
+     - P0s exit latency + ``FTS_COUNT`` + 8
+     - From the cycle a flit is presented to a transmitter in L0s to the
+       cycle its first word is on ``phy_tx_data``. The PHY model gives every
+       lane the same P0s exit latency, drawn once per test.
+
+The figures below were measured by ``make test`` on the design of this
+revision, in the runs of ``test_width`` (default and no_x2 builds, seeds 1
+and 2) and ``test_l0s`` (default build, seed 1), all at ``LANE_W`` 40.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Worst measured
+     - Limit
+   * - Downshift stall
+     - 2 cycles (the WREQ and MARKER slots)
+     - 8 cycles
+   * - Upshift
+     - 8 cycles
+     - 16 cycles
+   * - L0s exit
+     - 27 cycles with a P0s exit latency of 9
+     - 33 cycles
+
+Training must end within the bound *T*\ :sub:`train` of the interface
+specification from the entry of each port, and a width negotiation within
+its negotiation bound. A state read over APB may be up to 24 cycles late,
+which is added to a bound only where the end is seen through ``STATUS``
+rather than at a pin.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Test
+   * - Training falls back to x4, to x2 and to LINK_DOWN
+     - ``dead_lane_training``
+   * - Every change between x8, x4 and x2 in each direction, and changes in
+       both directions at once
+     - ``random_width_changes``
+   * - WREQ retried, WACK and WNAK sent again for a stored tag
+     - ``corrupted_width_blocks``
+   * - Control block corrupted on exactly half of the lanes, per type and
+       width
+     - ``corrupted_width_blocks``, ``marker_corrupted_on_half``
+   * - Marker deadline expiry
+     - ``last_wack_lost``
+   * - Negotiation aborted by a requested training before, on and after
+       the WACK
+     - ``retrain_around_wack``
+   * - L0s entry and exit at x8 and x4, failed transmit exit
+     - ``test_l0s``
+   * - Failed receive L0s exit, lock lost in a MARKER slot
+     - ``test_faults``
+   * - L1 entered as requester and as answerer, crossed requests per
+       tie-break, withdrawal, no acknowledgement, wake by each source
+     - ``test_l1``
+   * - Receive hold with flits dropped at each width
+     - ``receive_ready_holds``
+   * - Reset of each port under traffic and in L1
+     - ``reset_in_mid_traffic``, ``reset_while_peer_in_l1``

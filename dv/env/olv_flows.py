@@ -1,0 +1,238 @@
+"""Steps shared by the pair tests."""
+
+import os
+
+from olv_bench import Bench, describe_status
+from olv_const import (
+    ID_VALUE,
+    IRQ_L1_ENTERED,
+    IRQ_L1_EXITED,
+    LINK_L0,
+    LINK_L1,
+    LANES_OF_WIDTH,
+    PS_P0S,
+    PS_P1,
+    REG_CAP,
+    REG_ID,
+    REG_IRQ_STATUS,
+)
+from olv_phy import ALL_LANES
+from olv_link import CheckError
+from olv_model import Build, PairModel
+
+
+FULL = ("link", "tx_width", "rx_width", "width_result")
+
+
+def build_names():
+    names = os.environ.get("OLV_BUILD", "default").split("/")
+    if len(names) == 1:
+        names = names * 2
+    return names
+
+
+# APB polling of STATUS sees a state up to this many cycles late
+POLL_SLACK = 24
+
+
+def training_bound(bench, port=None):
+    """T_train of the interface specification, Bounds.
+
+    N tries of the receive search (3, or 2 in a build without x2), three more
+    LOCK_TIMEOUT periods waiting for the peer, CFG_TIMEOUT and 16 cycles.
+    """
+    timeouts = bench.timeouts
+    builds = bench.builds if port is None else [bench.builds[bench.ports.index(port)]]
+    tries = 3 if all(build.has_x2 for build in builds) else 2
+    return tries * timeouts.lock_timeout + 3 * timeouts.lock_timeout + timeouts.cfg_timeout + 16
+
+
+def negotiation_bound(bench, upshift=True):
+    """Cycles from the first WREQ to the end of a negotiation, interface specification, Bounds."""
+    timeouts = bench.timeouts
+    per_request = timeouts.resp_timeout + 16
+    if upshift:
+        per_request += timeouts.upshift_timeout
+    return (timeouts.retry_count + 1) * per_request + 8 + POLL_SLACK
+
+
+async def make_pair(dut, timeouts=None, variant=0):
+    bench = Bench(dut, timeouts=timeouts, variant=variant)
+    name_a, name_b = build_names()
+    model = PairModel(Build.named(name_a), Build.named(name_b))
+    bench.builds = (Build.named(name_a), Build.named(name_b))
+    bench.log.info(
+        "seed %d, LANE_W %d, builds %s/%s, P0s exit latency %d",
+        bench.seed,
+        bench.lane_w,
+        name_a,
+        name_b,
+        bench.phy_config.p0s_exit_latency,
+    )
+    await bench.start()
+    return bench, model
+
+
+async def check_id(bench):
+    for port, build in zip(bench.ports, bench.builds):
+        value = await bench.read(port, REG_ID)
+        if value != ID_VALUE:
+            raise CheckError("port %s ID 0x%08x" % (port.name, value))
+        cap = await bench.read(port, REG_CAP)
+        expected = (
+            int(build.has_l0s)
+            | (int(build.has_x2) << 1)
+            | (int(build.has_residency) << 2)
+            | (bench.lane_w << 16)
+        )
+        if cap != expected:
+            raise CheckError("port %s CAP 0x%08x, expected 0x%08x" % (port.name, cap, expected))
+
+
+async def bring_up(bench, model, l0s=False, l1=False, tie_breaks=(0, 1)):
+    """Program both ports, enable them and wait for the trained state."""
+    for port, tie in zip(bench.ports, tie_breaks):
+        await bench.program(port, l0s=l0s, l1=l1, tie_break=tie)
+    start = None
+    for port in bench.ports:
+        await bench.enable(port)
+        model.enable(port.name)
+        if start is None:
+            start = bench.cycle
+    model.train()
+    took = await wait_trained(bench, model, start)
+    await settle_and_compare(bench, model, negotiation_bound(bench), FULL)
+    return took
+
+
+async def wait_trained(bench, model, start):
+    """Wait for the end of training as the model predicts it, within T_train of each port's entry."""
+    for port in bench.ports:
+        bound = training_bound(bench, port)
+        expected = model.ports[port.name].link
+        if expected == LINK_L0:
+            await bench.wait_until(lambda: port.link_up, bound - (bench.cycle - start), "port %s in L0" % port.name)
+            took = port.link_up_rise - start
+        else:
+            await bench.wait_status(
+                port,
+                lambda status: status["link"] == expected,
+                bound + POLL_SLACK - (bench.cycle - start),
+                "link state %d" % expected,
+            )
+            took = bench.cycle - start
+        bench.log.info("port %s: training ended after %d cycles, bound %d", port.name, took, bound)
+        if took > bound + (0 if expected == LINK_L0 else POLL_SLACK):
+            raise CheckError("port %s: training took %d cycles, bound %d" % (port.name, took, bound))
+    return bench.cycle - start
+
+
+async def settle_and_compare(bench, model, limit, fields=("link", "tx_width", "rx_width"), hold=200):
+    """Wait until both ports match the model, failing after limit cycles.
+
+    A match must also hold hold cycles later, so a state passed through on
+    the way is not taken for the final one.
+    """
+    statuses = await _match(bench, model, limit, fields)
+    if hold:
+        await bench.cycles(hold)
+        statuses = await _match(bench, model, 0, fields)
+    return statuses
+
+
+async def _match(bench, model, limit, fields):
+    start = bench.cycle
+    while True:
+        problems = []
+        statuses = {}
+        for port in bench.ports:
+            status = await bench.status(port)
+            statuses[port.name] = status
+            problems += model.compare(port.name, status, port.link_up, fields)
+        if not problems:
+            return statuses
+        if bench.cycle - start > limit:
+            raise CheckError(
+                "model and design differ after %d cycles: %s (A: %s, B: %s)"
+                % (
+                    bench.cycle - start,
+                    "; ".join(problems),
+                    describe_status(statuses["A"]),
+                    describe_status(statuses["B"]),
+                )
+            )
+        await bench.cycles(16)
+
+
+# an L1 idle time that keeps a port from requesting L1 itself
+LONG_IDLE = 60000
+
+
+def l1_bound(bench):
+    timeouts = bench.timeouts
+    return timeouts.l1_idle + 4 * timeouts.l1_hs_timeout + 400
+
+
+async def stop_traffic(bench):
+    for port in bench.ports:
+        port.source.set_rate(0.0)
+    await bench.wait_until(
+        lambda: all(not port.source.valid and port.scoreboard.outstanding() == 0 for port in bench.ports),
+        500,
+        "traffic stopped",
+    )
+
+
+def in_l1_phy(port):
+    return port.tx_power.mask_in(PS_P1) == ALL_LANES and port.rx_power.mask_in(PS_P1) == ALL_LANES
+
+
+async def wait_l1(bench, model, limit):
+    await bench.wait_until(lambda: all(in_l1_phy(port) for port in bench.ports), limit, "every lane in P1")
+    for port in bench.ports:
+        await bench.wait_status(port, lambda status: status["link"] == LINK_L1, 200, "L1")
+        if port.link_up or not port.quiesce_req:
+            raise CheckError("port %s in L1 with ll_link_up %d, ll_quiesce_req %d" % (port.name, port.link_up, port.quiesce_req))
+        if port.agent.ack_count == 0:
+            raise CheckError("port %s reached L1 without a quiesce acknowledgement" % port.name)
+    model.enter_l1()
+
+
+async def wake_and_check(bench, model):
+    model.wake()
+    await bench.wait_link_up(training_bound(bench) + bench.timeouts.l1_hs_timeout)
+    await settle_and_compare(bench, model, negotiation_bound(bench), FULL)
+    for port in bench.ports:
+        irq = await bench.read(port, REG_IRQ_STATUS)
+        if irq & (IRQ_L1_ENTERED | IRQ_L1_EXITED) != IRQ_L1_ENTERED | IRQ_L1_EXITED:
+            raise CheckError("port %s: IRQ_STATUS 0x%03x lacks L1 entered or exited" % (port.name, irq))
+
+
+async def burst(bench, flits=200):
+    for port in bench.ports:
+        port.source.set_rate(1.0, limit=port.source.taken_total + flits)
+    await bench.wait_until(
+        lambda: all(port.source.taken_total >= port.source.limit and not port.source.valid for port in bench.ports),
+        flits * 10,
+        "burst",
+    )
+
+
+def l0s_possible(bench, port):
+    """A transmitter enters L0s only if its build has L0s and the peer's receiver can follow."""
+    own, peer = bench.builds if port is bench.a else bench.builds[::-1]
+    return own.has_l0s and peer.has_l0s
+
+
+def in_l0s(bench, model, port):
+    active = (1 << LANES_OF_WIDTH[model.ports[port.name].tx_width]) - 1
+    return (port.tx_power.mask_in(PS_P0S) & active) == active and port.tx_eidle & active == active
+
+
+def burst_done(port):
+    return not port.source.valid and port.source.taken_total >= port.source.limit
+
+
+def entry_bound(bench):
+    timeouts = bench.timeouts
+    return timeouts.l0s_idle + 8 + 64

@@ -1,0 +1,213 @@
+"""Transaction-level reference model of a linked pair of ports.
+
+The model works from the stimulus alone: build options, lane faults, software
+writes and link-layer requests. It predicts each port's link state, both
+widths and the last width-change result at the points where a test compares
+it with STATUS and ll_link_up. It does not model timing inside a handshake,
+only the outcome that the rules of the interface specification give.
+"""
+
+from olv_const import (
+    LANES_OF_WIDTH,
+    LINK_DISABLED,
+    LINK_DOWN,
+    LINK_L0,
+    LINK_L1,
+    LINK_NAME,
+    WIDTH_NAME,
+    WIDTH_NONE,
+    WIDTH_X2,
+    WIDTH_X4,
+    WIDTH_X8,
+    WRES_DONE,
+    WRES_NAK,
+    WRES_NONE,
+    WRES_REFUSED,
+    WRES_TIMEOUT,
+)
+
+
+class Build:
+    def __init__(self, has_l0s=True, has_x2=True, has_residency=True):
+        self.has_l0s = bool(has_l0s)
+        self.has_x2 = bool(has_x2)
+        self.has_residency = bool(has_residency)
+
+    @classmethod
+    def named(cls, name):
+        return {
+            "default": cls(),
+            "no_l0s": cls(has_l0s=False),
+            "no_x2": cls(has_x2=False),
+            "no_residency": cls(has_residency=False),
+        }[name]
+
+    def receive_tries(self):
+        if self.has_x2:
+            return (WIDTH_X8, WIDTH_X4, WIDTH_X2)
+        return (WIDTH_X8, WIDTH_X4)
+
+    def can_transmit(self, width):
+        if width == WIDTH_NONE:
+            return False
+        return width != WIDTH_X2 or self.has_x2
+
+
+class PortState:
+    def __init__(self, name, build):
+        self.name = name
+        self.build = build
+        self.link = LINK_DISABLED
+        self.tx_width = WIDTH_NONE
+        self.rx_width = WIDTH_NONE
+        self.width_result = WRES_NONE
+        self.target = WIDTH_X8
+        self.enabled = False
+        self.trainings = 0
+
+    def describe(self):
+        return "%s link %s tx %s rx %s result %d" % (
+            self.name,
+            LINK_NAME[self.link],
+            WIDTH_NAME[self.tx_width],
+            WIDTH_NAME[self.rx_width],
+            self.width_result,
+        )
+
+
+class PairModel:
+    """Predicted state of ports A and B joined by two lane directions."""
+
+    def __init__(self, build_a, build_b):
+        self.ports = {"A": PortState("A", build_a), "B": PortState("B", build_b)}
+        # lanes from a transmitting port toward its peer that never lock
+        self.dead_lanes = {"A": set(), "B": set()}
+
+    def peer(self, name):
+        return "B" if name == "A" else "A"
+
+    # stimulus
+
+    def fail_lanes(self, tx_port, lanes):
+        self.dead_lanes[tx_port] |= set(lanes)
+
+    def repair_lanes(self, tx_port, lanes):
+        self.dead_lanes[tx_port] -= set(lanes)
+
+    def enable(self, name):
+        self.ports[name].enabled = True
+
+    def set_target(self, name, target):
+        self.ports[name].target = target
+
+    # training
+
+    def found_width(self, tx_name):
+        """Receive width that the peer of tx_name finds, or none."""
+        receiver = self.ports[self.peer(tx_name)]
+        dead = self.dead_lanes[tx_name]
+        for width in receiver.build.receive_tries():
+            if not any(lane in dead for lane in range(LANES_OF_WIDTH[width])):
+                return width
+        return WIDTH_NONE
+
+    def train(self):
+        """Outcome of a training pass of both ends with the faults present now.
+
+        Each receiver takes the widest width whose lanes all lock, within its
+        own build. A direction with no width, or with a width that its
+        transmitter can't send, takes both ends to LINK_DOWN. After L0 each
+        transmitter negotiates toward its TARGET_WIDTH.
+        """
+        a = self.ports["A"]
+        b = self.ports["B"]
+        if not (a.enabled and b.enabled):
+            return
+        ab = self.found_width("A")
+        ba = self.found_width("B")
+        usable = a.build.can_transmit(ab) and b.build.can_transmit(ba)
+        for port in (a, b):
+            port.trainings += 1
+        if not usable:
+            for port in (a, b):
+                port.link = LINK_DOWN
+            return
+        a.link = b.link = LINK_L0
+        a.tx_width = b.rx_width = ab
+        b.tx_width = a.rx_width = ba
+        for port in (a, b):
+            if port.tx_width != port.target:
+                self.width_change(port.name, port.target)
+
+    # width change
+
+    def width_change(self, name, target):
+        """Outcome of a negotiation started by port name toward target."""
+        port = self.ports[name]
+        peer = self.ports[self.peer(name)]
+        port.target = target
+        if port.link != LINK_L0 or target == port.tx_width:
+            return None
+        if not port.build.can_transmit(target) or not peer.build.can_transmit(target):
+            port.width_result = WRES_REFUSED
+            return WRES_REFUSED
+        if target > port.tx_width:
+            dead = self.dead_lanes[name]
+            new_lanes = range(LANES_OF_WIDTH[port.tx_width], LANES_OF_WIDTH[target])
+            if any(lane in dead for lane in new_lanes):
+                port.width_result = WRES_NAK
+                return WRES_NAK
+        port.tx_width = target
+        peer.rx_width = target
+        port.width_result = WRES_DONE
+        return WRES_DONE
+
+    def width_timeout(self, name):
+        self.ports[name].width_result = WRES_TIMEOUT
+
+    # L1
+
+    def enter_l1(self):
+        for port in self.ports.values():
+            port.link = LINK_L1
+
+    def wake(self):
+        """A wake from L1 is a training pass."""
+        self.train()
+
+    # reset and disable
+
+    def reset(self, name):
+        port = self.ports[name]
+        port.link = LINK_DISABLED
+        port.tx_width = WIDTH_NONE
+        port.rx_width = WIDTH_NONE
+        port.width_result = WRES_NONE
+        port.target = WIDTH_X8
+        port.enabled = False
+
+    # comparison
+
+    def expected(self, name):
+        port = self.ports[name]
+        return {
+            "link": port.link,
+            "tx_width": port.tx_width,
+            "rx_width": port.rx_width,
+            "width_result": port.width_result,
+        }
+
+    def compare(self, name, status, link_up, fields=("link", "tx_width", "rx_width")):
+        """Mismatches between the prediction for one port and what was read."""
+        port = self.ports[name]
+        expected = self.expected(name)
+        problems = []
+        for field in fields:
+            if port.link == LINK_DOWN and field in ("tx_width", "rx_width"):
+                continue
+            if status[field] != expected[field]:
+                problems.append("port %s %s: model %s, STATUS %s" % (name, field, expected[field], status[field]))
+        expected_up = port.link == LINK_L0
+        if bool(link_up) != expected_up:
+            problems.append("port %s ll_link_up: model %d, seen %d" % (name, expected_up, link_up))
+        return problems

@@ -1,0 +1,173 @@
+// Two Olivares-LPM ports, A and B, for the cocotb pair testbench
+
+`include "olv_lpm_defs.vh"
+
+module olv_lpm_pair_tb #(
+    parameter LANE_W = 320,
+    parameter A_HAS_L0S = 1,
+    parameter A_HAS_X2 = 1,
+    parameter A_HAS_RESIDENCY = 1,
+    parameter B_HAS_L0S = 1,
+    parameter B_HAS_X2 = 1,
+    parameter B_HAS_RESIDENCY = 1
+) (
+    input wire clk,
+    input wire a_rst_n,
+    input wire a_s_tx_valid,
+    output wire a_s_tx_ready,
+    input wire [`OLV_NUM_LANES*LANE_W-1:0] a_s_tx_data,
+    output wire a_m_rx_valid,
+    input wire a_m_rx_ready,
+    output wire [`OLV_NUM_LANES*LANE_W-1:0] a_m_rx_data,
+    output wire a_ll_quiesce_req,
+    input wire a_ll_quiesce_ack,
+    input wire a_ll_retrain_req,
+    output wire a_ll_link_up,
+    output wire a_ll_rx_drop,
+    output wire a_irq,
+    output wire [`OLV_NUM_LANES*LANE_W-1:0] a_phy_tx_data,
+    output wire [`OLV_NUM_LANES-1:0] a_phy_tx_ctrl,
+    output wire [`OLV_NUM_LANES-1:0] a_phy_tx_eidle,
+    output wire [2*`OLV_NUM_LANES-1:0] a_phy_tx_pstate_req,
+    input wire [2*`OLV_NUM_LANES-1:0] a_phy_tx_pstate,
+    input wire [`OLV_NUM_LANES*LANE_W-1:0] a_phy_rx_data,
+    input wire [`OLV_NUM_LANES-1:0] a_phy_rx_ctrl,
+    input wire [`OLV_NUM_LANES-1:0] a_phy_rx_lock,
+    input wire [`OLV_NUM_LANES-1:0] a_phy_rx_eidle,
+    output wire [2*`OLV_NUM_LANES-1:0] a_phy_rx_pstate_req,
+    input wire [2*`OLV_NUM_LANES-1:0] a_phy_rx_pstate,
+    input wire a_s_apb_psel,
+    input wire a_s_apb_penable,
+    input wire a_s_apb_pwrite,
+    input wire [11:0] a_s_apb_paddr,
+    input wire [31:0] a_s_apb_pwdata,
+    output wire [31:0] a_s_apb_prdata,
+    output wire a_s_apb_pready,
+    output wire a_s_apb_pslverr,
+    input wire b_rst_n,
+    input wire b_s_tx_valid,
+    output wire b_s_tx_ready,
+    input wire [`OLV_NUM_LANES*LANE_W-1:0] b_s_tx_data,
+    output wire b_m_rx_valid,
+    input wire b_m_rx_ready,
+    output wire [`OLV_NUM_LANES*LANE_W-1:0] b_m_rx_data,
+    output wire b_ll_quiesce_req,
+    input wire b_ll_quiesce_ack,
+    input wire b_ll_retrain_req,
+    output wire b_ll_link_up,
+    output wire b_ll_rx_drop,
+    output wire b_irq,
+    output wire [`OLV_NUM_LANES*LANE_W-1:0] b_phy_tx_data,
+    output wire [`OLV_NUM_LANES-1:0] b_phy_tx_ctrl,
+    output wire [`OLV_NUM_LANES-1:0] b_phy_tx_eidle,
+    output wire [2*`OLV_NUM_LANES-1:0] b_phy_tx_pstate_req,
+    input wire [2*`OLV_NUM_LANES-1:0] b_phy_tx_pstate,
+    input wire [`OLV_NUM_LANES*LANE_W-1:0] b_phy_rx_data,
+    input wire [`OLV_NUM_LANES-1:0] b_phy_rx_ctrl,
+    input wire [`OLV_NUM_LANES-1:0] b_phy_rx_lock,
+    input wire [`OLV_NUM_LANES-1:0] b_phy_rx_eidle,
+    output wire [2*`OLV_NUM_LANES-1:0] b_phy_rx_pstate_req,
+    input wire [2*`OLV_NUM_LANES-1:0] b_phy_rx_pstate,
+    input wire b_s_apb_psel,
+    input wire b_s_apb_penable,
+    input wire b_s_apb_pwrite,
+    input wire [11:0] b_s_apb_paddr,
+    input wire [31:0] b_s_apb_pwdata,
+    output wire [31:0] b_s_apb_prdata,
+    output wire b_s_apb_pready,
+    output wire b_s_apb_pslverr
+);
+
+  // Hold both ports in reset through the first clock edge. The simulator may
+  // see an edge at time zero, before the testbench has driven the resets.
+  reg  power_on_done = 1'b0;
+  wire a_port_rst_n = a_rst_n & power_on_done;
+  wire b_port_rst_n = b_rst_n & power_on_done;
+
+  always @(posedge clk) begin
+    power_on_done <= 1'b1;
+  end
+
+  olv_lpm #(
+      .LANE_W(LANE_W),
+      .HAS_L0S(A_HAS_L0S),
+      .HAS_X2(A_HAS_X2),
+      .HAS_RESIDENCY(A_HAS_RESIDENCY)
+  ) u_port_a (
+      .clk(clk),
+      .rst_n(a_port_rst_n),
+      .s_tx_valid(a_s_tx_valid),
+      .s_tx_ready(a_s_tx_ready),
+      .s_tx_data(a_s_tx_data),
+      .m_rx_valid(a_m_rx_valid),
+      .m_rx_ready(a_m_rx_ready),
+      .m_rx_data(a_m_rx_data),
+      .ll_quiesce_req(a_ll_quiesce_req),
+      .ll_quiesce_ack(a_ll_quiesce_ack),
+      .ll_retrain_req(a_ll_retrain_req),
+      .ll_link_up(a_ll_link_up),
+      .ll_rx_drop(a_ll_rx_drop),
+      .irq(a_irq),
+      .phy_tx_data(a_phy_tx_data),
+      .phy_tx_ctrl(a_phy_tx_ctrl),
+      .phy_tx_eidle(a_phy_tx_eidle),
+      .phy_tx_pstate_req(a_phy_tx_pstate_req),
+      .phy_tx_pstate(a_phy_tx_pstate),
+      .phy_rx_data(a_phy_rx_data),
+      .phy_rx_ctrl(a_phy_rx_ctrl),
+      .phy_rx_lock(a_phy_rx_lock),
+      .phy_rx_eidle(a_phy_rx_eidle),
+      .phy_rx_pstate_req(a_phy_rx_pstate_req),
+      .phy_rx_pstate(a_phy_rx_pstate),
+      .s_apb_psel(a_s_apb_psel),
+      .s_apb_penable(a_s_apb_penable),
+      .s_apb_pwrite(a_s_apb_pwrite),
+      .s_apb_paddr(a_s_apb_paddr),
+      .s_apb_pwdata(a_s_apb_pwdata),
+      .s_apb_prdata(a_s_apb_prdata),
+      .s_apb_pready(a_s_apb_pready),
+      .s_apb_pslverr(a_s_apb_pslverr)
+  );
+
+  olv_lpm #(
+      .LANE_W(LANE_W),
+      .HAS_L0S(B_HAS_L0S),
+      .HAS_X2(B_HAS_X2),
+      .HAS_RESIDENCY(B_HAS_RESIDENCY)
+  ) u_port_b (
+      .clk(clk),
+      .rst_n(b_port_rst_n),
+      .s_tx_valid(b_s_tx_valid),
+      .s_tx_ready(b_s_tx_ready),
+      .s_tx_data(b_s_tx_data),
+      .m_rx_valid(b_m_rx_valid),
+      .m_rx_ready(b_m_rx_ready),
+      .m_rx_data(b_m_rx_data),
+      .ll_quiesce_req(b_ll_quiesce_req),
+      .ll_quiesce_ack(b_ll_quiesce_ack),
+      .ll_retrain_req(b_ll_retrain_req),
+      .ll_link_up(b_ll_link_up),
+      .ll_rx_drop(b_ll_rx_drop),
+      .irq(b_irq),
+      .phy_tx_data(b_phy_tx_data),
+      .phy_tx_ctrl(b_phy_tx_ctrl),
+      .phy_tx_eidle(b_phy_tx_eidle),
+      .phy_tx_pstate_req(b_phy_tx_pstate_req),
+      .phy_tx_pstate(b_phy_tx_pstate),
+      .phy_rx_data(b_phy_rx_data),
+      .phy_rx_ctrl(b_phy_rx_ctrl),
+      .phy_rx_lock(b_phy_rx_lock),
+      .phy_rx_eidle(b_phy_rx_eidle),
+      .phy_rx_pstate_req(b_phy_rx_pstate_req),
+      .phy_rx_pstate(b_phy_rx_pstate),
+      .s_apb_psel(b_s_apb_psel),
+      .s_apb_penable(b_s_apb_penable),
+      .s_apb_pwrite(b_s_apb_pwrite),
+      .s_apb_paddr(b_s_apb_paddr),
+      .s_apb_pwdata(b_s_apb_pwdata),
+      .s_apb_prdata(b_s_apb_prdata),
+      .s_apb_pready(b_s_apb_pready),
+      .s_apb_pslverr(b_s_apb_pslverr)
+  );
+
+endmodule

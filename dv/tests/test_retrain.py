@@ -1,0 +1,67 @@
+"""Requested retraining and receive-ready holds under traffic."""
+
+import cocotb
+
+from olv_const import CMD_RETRAIN, REG_CMD, REG_CNT_RETRAIN, WIDTH_X2, WIDTH_X4, WIDTH_X8
+from olv_flows import FULL, bring_up, make_pair, negotiation_bound, settle_and_compare, training_bound
+from olv_link import CheckError
+
+
+async def wait_retrained(bench, port):
+    """Wait for the link to leave L0 at port and come back at both ends."""
+    await bench.wait_until(lambda: not port.link_up, 400, "port %s leaving L0" % port.name)
+    await bench.wait_link_up(training_bound(bench))
+
+
+@cocotb.test()
+async def requested_retrain_zero_loss(dut):
+    bench, model = await make_pair(dut)
+    await bring_up(bench, model)
+    counts = {}
+    for port in bench.ports:
+        counts[port.name] = await bench.read(port, REG_CNT_RETRAIN)
+        port.source.set_rate(0.8)
+
+    for round_index in range(8):
+        port = bench.ports[round_index % 2]
+        await bench.cycles(bench.rng.randint(50, 300))
+        if round_index < 4:
+            bench.log.info("ll_retrain_req at port %s", port.name)
+            bench.retrain_pulse(port, bench.rng.randint(1, 20))
+        else:
+            bench.log.info("CMD.RETRAIN at port %s", port.name)
+            await bench.write(port, REG_CMD, CMD_RETRAIN)
+        await wait_retrained(bench, port)
+        model.train()
+        await settle_and_compare(bench, model, negotiation_bound(bench), FULL, hold=50)
+
+    await bench.drain()
+    bench.final_checks()
+    for port in bench.ports:
+        count = await bench.read(port, REG_CNT_RETRAIN)
+        if count < counts[port.name] + 8:
+            raise CheckError("port %s: CNT_RETRAIN rose by %d over 8 trainings" % (port.name, count - counts[port.name]))
+
+
+@cocotb.test()
+@cocotb.parametrize(width=[WIDTH_X8, WIDTH_X4, WIDTH_X2])
+async def receive_ready_holds(dut, width):
+    bench, model = await make_pair(dut, variant=10 + width)
+    await bring_up(bench, model)
+    if width != WIDTH_X8:
+        for port in bench.ports:
+            await bench.set_target(port, width)
+            model.width_change(port.name, width)
+        await settle_and_compare(bench, model, negotiation_bound(bench), FULL)
+    for port in bench.ports:
+        port.source.set_rate(1.0)
+    for hold in range(40):
+        await bench.cycles(bench.rng.randint(20, 60))
+        port = bench.rng.choice(bench.ports)
+        bench.hold_rx(port, bench.rng.randint(1, 5))
+    await bench.cycles(100)
+    await bench.drain()
+    bench.final_checks()
+    for port in bench.ports:
+        bench.log.info("%s: %d flits dropped in holds", port.scoreboard.name, port.scoreboard.drop_total)
+    await settle_and_compare(bench, model, 100, FULL)
