@@ -10,8 +10,8 @@ Olivares-LPM interface specification and design description.
 
 The last column names the run or test that covers each case. The Murphi
 models are run by ``make model``. Where a model run is named, a copy of the
-model with the fix taken out was also run and failed. Top-level tests are
-listed as not yet written until they exist.
+model with the fix taken out was also run and failed. Top-level tests are named
+by module and case.
 
 .. list-table::
    :header-rows: 1
@@ -31,8 +31,9 @@ listed as not yet written until they exist.
      - An armed receiver treats a control slot that fails the vote as a
        lost MARKER: it stops delivering from that slot, reports the drop and
        trains.
-     - Width model (dropped MARKER while armed). Top-level test not yet
-       written.
+     - Width model (dropped MARKER while armed). ``test_faults``
+       (marker_corrupted_on_half) and ``test_width``
+       (corrupted_width_blocks).
    * - 2
      - The link layer asks for a retraining just after this end sent WACK.
        The retraining disarms the receiver, the peer's MARKER then arrives
@@ -40,8 +41,8 @@ listed as not yet written until they exist.
      - high
      - A local retraining leaves the receiver armed. Only the MARKER, the
        peer's TRAIN, a new-tag WREQ or the marker deadline disarm it.
-     - Width model (requested retraining in every state). Top-level test
-       not yet written.
+     - Width model (requested retraining in every state). ``test_width``
+       (retrain_around_wack).
    * - 3
      - With two cycles of lane skew, a lane leaving service shows idle or
        loss of lock before the EIDLE or MARKER that announced it has been
@@ -49,7 +50,8 @@ listed as not yet written until they exist.
      - high
      - An 8-cycle guard of IDLE before electrical idle on every lane taken
        out of use, and lane status delayed by the lane's deskew delay.
-     - Test not yet written.
+     - ``test_l0s``, ``test_l1`` and ``test_width`` with lane latencies
+       drawn across the whole window at every lock.
    * - 4
      - The slower end of configuration receives a CFG that already carries
        the ack and leaves at once without ever sending an acked CFG, so the
@@ -58,7 +60,8 @@ listed as not yet written until they exist.
      - An end leaves only after it has received an acked CFG and has sent
        ``CFG_COUNT`` acked CFGs itself. The peer's first IDLE or data slot
        also counts as the ack.
-     - Training model. Top-level test not yet written.
+     - Training model. ``test_training`` (clean_training with random lock
+       times per lane and port).
    * - 5
      - After a downshift and an upshift, a relocked lane arrives two cycles
        earlier than the kept lanes. The alignment may only move later, so
@@ -66,7 +69,8 @@ listed as not yet written until they exist.
      - high
      - The PHY interface fixes one latency window of three cycles for every
        lane and every lock, inside which moving later always fits.
-     - Test not yet written.
+     - ``test_width`` (upshift_lock_and_skew, relocks at the opposite
+       end of the window).
    * - 6
      - At x4 or x2 a single cycle of receive backpressure leaves the next
        flit with a chunk that could not be written, and it is delivered
@@ -74,7 +78,8 @@ listed as not yet written until they exist.
      - medium
      - Receive ready is an overflow check. A flit with a chunk arriving
        during a hold is dropped whole and reported.
-     - Test not yet written.
+     - ``test_retrain`` (receive_ready_holds, 1 to 5 cycles at each
+       width).
    * - 7
      - The initiator gives up after its last WACK was lost. The responder
        stays armed for ever, keeps its new lanes awake and blocks L0s and
@@ -83,8 +88,8 @@ listed as not yet written until they exist.
      - A marker deadline at the responder, longer than the initiator's
        whole retry window and the marker's trip, with the relation between
        the timeout registers given in the specification.
-     - Width model (dropped responses, deadline expiry). Top-level test not
-       yet written.
+     - Width model (dropped responses, deadline expiry). ``test_width``
+       (last_wack_lost).
    * - 8
      - A WREQ repeated after a timeout gets a second WACK after the switch,
        which arms the receiver again for a MARKER that never comes.
@@ -93,7 +98,8 @@ listed as not yet written until they exist.
        response for a repeated tag, and arms only on the first WACK of a
        tag.
      - Width model (invariant: no arming after the MARKER of the same
-       tag). Top-level test not yet written.
+       tag). ``test_width`` (corrupted_width_blocks, lost responses
+       repeat the request).
    * - 9
      - The receiver also went to P0s and woke only on seeing the
        transmitter's exit, so an L0s exit paid the P0s exit time twice and
@@ -101,14 +107,16 @@ listed as not yet written until they exist.
      - high
      - P0s is a transmit state only. The receiver stays in P0 with idle
        detection and relocks on the FTS blocks.
-     - Test not yet written.
+     - ``test_l0s`` (l0s_exit_latency, full lane width, against the
+       target).
    * - 10
      - Counted from the responder sending WACK, the link latency alone
        pushes the first flit at the new width past 16 cycles.
      - medium
      - The count starts when the WACK is on the initiator's receive lanes
        and ends when the first new-width word is on its transmit lanes.
-     - Test not yet written.
+     - ``test_width`` (upshift latency measured at every width, full
+       lane width).
    * - 11
      - The receive path is nearer 16,000 to 19,700 cells than the planned
        14,000, which puts the default build at 25,000 to 30,300 cells.
@@ -116,7 +124,7 @@ listed as not yet written until they exist.
      - Wide data flops are not reset, the injector touches only the 41
        control bits of a lane, and the receive path is synthesized alone in
        its first landing.
-     - Synthesis not yet run.
+     - ``make synth`` (figures in the README).
    * - 12
      - Two instances with full-width buses simulate at about 2,000 cycles a
        second, so full-width random seeds in every build push CI past ten
@@ -125,7 +133,8 @@ listed as not yet written until they exist.
      - Most seeds run on narrow lanes with scaled PHY times, each shipped
        build also runs full-width seeds, and the timer end values are
        tested in the activity unit's own bench.
-     - Test not yet written.
+     - Narrow lanes in most runs of ``dv/tests.list``, a full-width run
+       per shipped build, the timer end values in the activity bench.
    * - 13
      - A retraining caused by a receive fault keeps assembling at the old
        width until the peer's TRAIN, as a requested one does, and delivers
@@ -136,7 +145,8 @@ listed as not yet written until they exist.
        requested by software or the link layer keeps assembling until the
        peer's TRAIN.
      - Width model (data checked for its width, drops allowed only after a
-       fault). Top-level test not yet written.
+       fault). ``test_faults`` (loss_of_lock_under_traffic,
+       loss_of_lock_during_marker).
    * - 14
      - A port is reset and starts again from tag 0. Its first WREQ after
        training carries the tag the responder stored before, so it gets the
@@ -145,15 +155,16 @@ listed as not yet written until they exist.
      - medium
      - The responder discards its stored tag and response whenever it
        enters training, so the first WREQ after a training is always new.
-     - Width model (reset of one port). Top-level test not yet written.
+     - Width model (reset of one port). ``test_width``
+       (tag_repeated_after_reset).
    * - 15
      - A port built without x2 receives a CFG that reports receive width x2.
        It acks and comes up transmitting at a width it does not have.
      - medium
      - Such a port never sets its ack flag and goes to LINK_DOWN with an
        interrupt. The peer then times out to LINK_DOWN too.
-     - Training model (port 0 built without x2). Top-level test not yet
-       written.
+     - Training model (port 0 built without x2). ``test_mixed``
+       (x2_training_is_link_down).
    * - 16
      - The two ports run from clocks with a lasting frequency offset. With
        one word per cycle and no skip mechanism, the lane latency drifts out
@@ -171,7 +182,8 @@ listed as not yet written until they exist.
        field, until the peer reports a found width or its CFG arrives, for
        at most three lock timeouts. Only then does it send CFG and start
        the configuration timeout.
-     - Training model. Top-level test not yet written.
+     - Training model. ``test_training`` (dead_lane_training, a lane
+       failed in one direction only).
    * - 18
      - A transmitter leaving L0s waits for the PHY to report P0 with no
        timer, so a lane that never reaches P0 holds the link in L0s exit
@@ -179,4 +191,4 @@ listed as not yet written until they exist.
      - medium
      - The transmitter times the P0 report with its own 12-bit L0s timer,
        which is free during the exit, and trains on expiry.
-     - Test not yet written.
+     - ``test_l0s`` (p0_never_acknowledged_on_exit).
