@@ -137,12 +137,11 @@ Receive events and status
    * - ``rx_ctrl_reject``
      - rx, regs
      - Pulse: a control slot failed the majority rule.
-   * - ``rx_lane_train``, ``rx_train_found``
+   * - ``rx_lane_train``, ``rx_train_found``, ``rx_train_epoch``
      - rx, retrain and width
-     - Per-lane pulse: a valid TRAIN arrived on that lane. The found-width
-       field is that of the lowest lane with a pulse. The pulse comes exactly
-       one cycle after the lane's word on ``phy_rx_data``, and the retrain
-       unit takes the TRAIN's epoch bit from that word.
+     - Per-lane pulse: a valid TRAIN arrived on that lane, one cycle after
+       its word on ``phy_rx_data``. The found-width field and the training
+       epoch are those of the lowest lane with a pulse.
    * - ``rx_peer_train``
      - rx, power
      - Pulse: a valid TRAIN arrived on an active lane while ``rx_check_en``

@@ -109,6 +109,7 @@ module olv_lpm #(
   wire                     rx_ctrl_reject;
   wire [    NUM_LANES-1:0] rx_lane_train;
   wire [              1:0] rx_train_found;
+  wire                     rx_train_epoch;
   wire                     rx_peer_train;
   wire                     rx_exit_done;
   wire                     rx_fault;
@@ -325,7 +326,6 @@ module olv_lpm #(
   );
 
   olv_lpm_retrain #(
-      .LANE_W (LANE_W),
       .HAS_L0S(HAS_L0S),
       .HAS_X2 (HAS_X2)
   ) u_retrain (
@@ -342,10 +342,10 @@ module olv_lpm #(
       .train_fail      (train_fail),
       .peer_l0s_cap    (peer_l0s_cap),
       .peer_x2_cap     (peer_x2_cap),
-      .phy_rx_data     (phy_rx_data),
       .phy_rx_lock     (phy_rx_lock),
       .rx_lane_train   (rx_lane_train),
       .rx_train_found  (rx_train_found),
+      .rx_train_epoch  (rx_train_epoch),
       .rx_msg_valid    (rx_msg_valid),
       .rx_msg          (rx_msg),
       .rx_data_slot    (rx_data_slot),
@@ -471,6 +471,7 @@ module olv_lpm #(
       .rx_ctrl_reject (rx_ctrl_reject),
       .rx_lane_train  (rx_lane_train),
       .rx_train_found (rx_train_found),
+      .rx_train_epoch (rx_train_epoch),
       .rx_peer_train  (rx_peer_train),
       .rx_exit_done   (rx_exit_done),
       .rx_fault       (rx_fault),

@@ -160,6 +160,7 @@ module olv_lpm_power #(
   wire [MSG_W-1:0] l1_preq_msg_next;
   wire l1_preq_grant;
   wire tx_all_p1;
+  wire settle_next;
 
   // lane 0 and link-layer request edges
   wire ll_retrain_rise = ll_retrain_req && !ll_retrain_prev_reg;
@@ -365,6 +366,12 @@ module olv_lpm_power #(
     end
   end
 
+  // A training that starts after our EIDLE with target L1 first lets the
+  // guard and the way to P1 finish, so that a peer already in L1 sees it as
+  // electrical-idle exit. The L1 unit only sees the new link state a cycle
+  // later, so the entry cycle is covered here.
+  assign settle_next = l1_settle_next || (link_in_entry && l1_eidle_sent_next);
+
   // transmit lanes in use
   wire tx_l0s_idle_next = (tx_l0s_next == `OLV_TXS_ENTRY && tx_phase_next) ||
                           (tx_l0s_next == `OLV_TXS_L0S);
@@ -374,7 +381,7 @@ module olv_lpm_power #(
   always @(*) begin
     case (link_state_next)
       `OLV_LINK_TRAINING: begin
-        in_use_next = l1_settle_next ? {NUM_LANES{1'b0}} : {NUM_LANES{1'b1}};
+        in_use_next = settle_next ? {NUM_LANES{1'b0}} : {NUM_LANES{1'b1}};
       end
 
       `OLV_LINK_L0, `OLV_LINK_L1_ENTRY: begin
@@ -471,7 +478,7 @@ module olv_lpm_power #(
         end
 
         `OLV_LINK_TRAINING: begin
-          if (l1_settle_next && !lane_on_next[lane_index]) begin
+          if (settle_next && !lane_on_next[lane_index]) begin
             tx_pstate_next[2*lane_index+:2] = `OLV_PS_P1;
           end else begin
             tx_pstate_next[2*lane_index+:2] = `OLV_PS_P0;
@@ -550,7 +557,7 @@ module olv_lpm_power #(
       phy_rx_pstate_req <= rx_pstate_next;
       tx_lane_on <= lane_on_next;
       tx_flit_en <= (link_state_next == `OLV_LINK_L0) && (tx_l0s_next == `OLV_TXS_L0);
-      tx_ctrl_en <= (link_state_next == `OLV_LINK_TRAINING) ||
+      tx_ctrl_en <= ((link_state_next == `OLV_LINK_TRAINING) && !settle_next) ||
                     (link_next_up && !tx_l0s_owned_next && !l1_eidle_sent_next);
       rx_check_en <= ((link_state_next == `OLV_LINK_L0) && !rx_l0s_next) ||
                      ((link_state_next == `OLV_LINK_L1_ENTRY) && !rx_l0s_next && !peer_eidle_now) ||

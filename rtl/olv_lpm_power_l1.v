@@ -93,7 +93,6 @@ module olv_lpm_power_l1 (
   reg peer_eidle_reg;
   reg lane0_idle_seen_reg;
   reg wake_pending_reg;
-  reg p1_seen_reg;
   reg abandon_next;
 
   wire timer_expired = (timer_reg >= cfg_l1_hs_timeout);
@@ -278,9 +277,7 @@ module olv_lpm_power_l1 (
         end
       end
 
-      // The wait for the peer's EIDLE is timed from our transmit lanes in
-      // P1. The timer also runs from our EIDLE, so a lane that never reports
-      // P1 ends the entry too.
+      // one handshake timeout from our EIDLE for the peer's EIDLE and P1
       ST_DOWN: begin
         if (guard_over && peer_eidle_reg && tx_all_p1) begin
           state_next = ST_IN_L1;
@@ -289,8 +286,6 @@ module olv_lpm_power_l1 (
           state_next = ST_SETTLE;
           restart_timer = 1'b1;
           l1_fail = 1'b1;
-        end else if (tx_all_p1 && !p1_seen_reg) begin
-          restart_timer = 1'b1;
         end
       end
 
@@ -369,17 +364,12 @@ module olv_lpm_power_l1 (
       peer_eidle_reg <= 1'b0;
       lane0_idle_seen_reg <= 1'b0;
       wake_pending_reg <= 1'b0;
-      p1_seen_reg <= 1'b0;
     end else if (state_next == ST_IDLE || state_next == ST_HOLD || state_next == ST_SETTLE) begin
       peer_eidle_reg <= 1'b0;
       lane0_idle_seen_reg <= 1'b0;
       wake_pending_reg <= 1'b0;
-      p1_seen_reg <= 1'b0;
     end else begin
       peer_eidle_reg <= peer_eidle_next;
-      if (state_reg == ST_DOWN && tx_all_p1) begin
-        p1_seen_reg <= 1'b1;
-      end
       if (peer_eidle_reg && rx_lane0_eidle) begin
         lane0_idle_seen_reg <= 1'b1;
       end

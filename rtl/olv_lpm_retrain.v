@@ -5,7 +5,9 @@
 // the width's lanes within the lock timeout, then a deskew. Once the peer's
 // TRAIN shows that it has found a width too, both ends swap CFG blocks and
 // leave configuration when each has seen the other's ack. The peer's
-// reported receive width becomes our transmit width at train_done.
+// reported receive width becomes our transmit width at train_done. A one-bit
+// epoch, toggled at each entry, goes out in TRAIN and CFG, and a CFG from the
+// peer counts only when it echoes our current epoch.
 
 `include "olv_lpm_defs.vh"
 
@@ -23,17 +25,19 @@ module olv_lpm_retrain #(
     input wire        cfg_tie_break,
 
     // power controller
-    input  wire train_start,
-    output wire train_busy,
-    output reg  train_done,
-    output reg  train_fail,
-    output reg  peer_l0s_cap,
-    output reg  peer_x2_cap,
+    input  wire [2:0] link_state,
+    input  wire       train_start,
+    output wire       train_busy,
+    output reg        train_done,
+    output reg        train_fail,
+    output reg        peer_l0s_cap,
+    output reg        peer_x2_cap,
 
     // receive status
     input wire [`OLV_NUM_LANES-1:0] phy_rx_lock,
     input wire [`OLV_NUM_LANES-1:0] rx_lane_train,
     input wire [               1:0] rx_train_found,
+    input wire                      rx_train_epoch,
     input wire                      rx_msg_valid,
     input wire [    `OLV_MSG_W-1:0] rx_msg,
     input wire                      rx_data_slot,
@@ -91,6 +95,15 @@ module olv_lpm_retrain #(
   reg  [          1:0] msg_width_reg;
   reg                  msg_ack_reg;
   reg                  msg_tie_reg;
+  reg                  msg_epoch_reg;
+  reg                  msg_echo_reg;
+
+  reg                  epoch_reg;
+  reg                  peer_epoch_reg;
+  reg                  cfg_sent_reg;
+  wire                 abort;
+  wire                 rx_cfg_any;
+  wire                 peer_step;
 
   reg  [NUM_LANES-1:0] try_lanes;
   wire                 timer_expired;
@@ -106,7 +119,10 @@ module olv_lpm_retrain #(
   wire                 unused_msg_bits;
 
   // slot, tie-break and upper payload of a received message are not needed here
-  assign unused_msg_bits = ^{rx_msg[`OLV_MSG_W-1:16], rx_msg[`OLV_F_SLOT]};
+  assign unused_msg_bits = ^{rx_msg[`OLV_MSG_W-1:19], rx_msg[16], rx_msg[`OLV_F_SLOT]};
+
+  // software disable ends the training at once, without a result
+  assign abort = (link_state == `OLV_LINK_DISABLED) && !train_start;
 
   // lanes of the width being tried
   always @(*) begin
@@ -127,7 +143,11 @@ module olv_lpm_retrain #(
                                                     (timer_reg >= cfg_lock_timeout);
 
   // peer's messages
-  assign rx_cfg = rx_msg_valid && (rx_msg[`OLV_F_TYPE] == `OLV_BT_CFG);
+  // A CFG counts only after our search, and only when it echoes this
+  // training's epoch. Anything else is left over from an earlier training.
+  assign peer_step = (state_reg == ST_WAIT_PEER) || (state_reg == ST_CONFIG);
+  assign rx_cfg_any = rx_msg_valid && (rx_msg[`OLV_F_TYPE] == `OLV_BT_CFG);
+  assign rx_cfg = rx_cfg_any && peer_step && (rx_msg[`OLV_F_CFG_ECHO] == epoch_reg) && !train_start;
   assign rx_cfg_bad = (rx_msg[`OLV_F_WIDTH] == `OLV_WIDTH_NONE) ||
                       ((HAS_X2 == 0) && (rx_msg[`OLV_F_WIDTH] == `OLV_WIDTH_X2));
   assign rx_idle = rx_msg_valid && (rx_msg[`OLV_F_TYPE] == `OLV_BT_IDLE);
@@ -198,7 +218,11 @@ module olv_lpm_retrain #(
         end
       end
 
+      // CFG_TIMEOUT runs from the first CFG on the lanes
       ST_CONFIG: begin
+        if (!cfg_sent_reg && !(train_grant && msg_cfg_reg)) begin
+          restart_timer = 1'b1;
+        end
         if (config_done) begin
           state_next  = ST_IDLE;
           finish_done = 1'b1;
@@ -213,10 +237,16 @@ module olv_lpm_retrain #(
     endcase
 
     // a CFG with a width we can't transmit ends training at once
-    if (state_reg != ST_IDLE && rx_cfg && rx_cfg_bad) begin
+    if (rx_cfg && rx_cfg_bad) begin
       state_next  = ST_IDLE;
       finish_done = 1'b0;
       finish_fail = 1'b1;
+    end
+
+    if (abort) begin
+      state_next  = ST_IDLE;
+      finish_done = 1'b0;
+      finish_fail = 1'b0;
     end
 
     if (train_start) begin
@@ -257,8 +287,8 @@ module olv_lpm_retrain #(
 
       // TRAIN seen on each lane, and the peer's search done, since the entry
       if (train_start) begin
-        train_seen_reg <= {NUM_LANES{1'b0}};
-        peer_ready_reg <= 1'b0;
+        train_seen_reg <= rx_lane_train;
+        peer_ready_reg <= peer_found;
       end else begin
         train_seen_reg <= train_seen_reg | rx_lane_train;
         peer_ready_reg <= peer_ready_reg || peer_found || rx_cfg;
@@ -277,6 +307,30 @@ module olv_lpm_retrain #(
     end
   end
 
+  // epochs, ours toggled at each entry and the peer's from its latest TRAIN or
+  // counted CFG
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_reg <= 1'b0;
+      peer_epoch_reg <= 1'b0;
+      cfg_sent_reg <= 1'b0;
+    end else begin
+      if (train_start) begin
+        epoch_reg <= ~epoch_reg;
+      end
+      if (rx_cfg) begin
+        peer_epoch_reg <= rx_msg[`OLV_F_CFG_EPOCH];
+      end else if ((train_start || state_reg != ST_IDLE) && (|rx_lane_train)) begin
+        peer_epoch_reg <= rx_train_epoch;
+      end
+      if (train_start) begin
+        cfg_sent_reg <= 1'b0;
+      end else if (train_grant && msg_cfg_reg) begin
+        cfg_sent_reg <= 1'b1;
+      end
+    end
+  end
+
   // peer's CFG
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -289,7 +343,7 @@ module olv_lpm_retrain #(
       peer_cfg_seen_reg <= 1'b0;
       peer_ack_reg <= 1'b0;
     end else begin
-      if (rx_cfg && !rx_cfg_bad && (state_reg == ST_WAIT_PEER || state_reg == ST_CONFIG)) begin
+      if (rx_cfg && !rx_cfg_bad) begin
         peer_cfg_seen_reg <= 1'b1;
         peer_width_reg <= rx_msg[`OLV_F_WIDTH];
         peer_l0s_cap <= rx_msg[`OLV_F_CFG_CAP_L0S];
@@ -329,11 +383,15 @@ module olv_lpm_retrain #(
       msg_width_reg <= `OLV_WIDTH_NONE;
       msg_ack_reg   <= 1'b0;
       msg_tie_reg   <= 1'b0;
+      msg_epoch_reg <= 1'b0;
+      msg_echo_reg  <= 1'b0;
     end else if (msg_load) begin
       msg_cfg_reg   <= (state_next == ST_CONFIG);
       msg_width_reg <= found_width_next;
       msg_ack_reg   <= peer_cfg_seen_reg;
       msg_tie_reg   <= cfg_tie_break;
+      msg_epoch_reg <= epoch_reg;
+      msg_echo_reg  <= peer_epoch_reg;
     end
   end
 
@@ -346,9 +404,12 @@ module olv_lpm_retrain #(
       train_msg[`OLV_F_CFG_CAP_L0S] = (HAS_L0S != 0);
       train_msg[`OLV_F_CFG_CAP_X2] = (HAS_X2 != 0);
       train_msg[`OLV_F_TIE] = msg_tie_reg;
+      train_msg[`OLV_F_CFG_EPOCH] = msg_epoch_reg;
+      train_msg[`OLV_F_CFG_ECHO] = msg_echo_reg;
     end else begin
       train_msg[`OLV_F_TYPE] = `OLV_BT_TRAIN;
       train_msg[`OLV_F_TRAIN_FOUND] = msg_width_reg;
+      train_msg[`OLV_F_TRAIN_EPOCH] = msg_epoch_reg;
     end
   end
 

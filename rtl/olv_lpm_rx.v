@@ -42,6 +42,7 @@ module olv_lpm_rx #(
     output wire                             rx_ctrl_reject,
     output reg  [       `OLV_NUM_LANES-1:0] rx_lane_train,
     output reg  [                      1:0] rx_train_found,
+    output reg                              rx_train_epoch,
     output wire                             rx_peer_train,
     output wire                             rx_exit_done,
     output wire                             rx_fault,
@@ -63,6 +64,7 @@ module olv_lpm_rx #(
   wire [       NUM_LANES-1:0] lane_train_seen;
   wire [       NUM_LANES-1:0] lane_fts_seen;
   wire [     2*NUM_LANES-1:0] lane_train_found;
+  wire [       NUM_LANES-1:0] lane_train_epoch;
   wire [     3*NUM_LANES-1:0] lane_offset;
   wire [       NUM_LANES-1:0] lane_offset_valid;
 
@@ -106,6 +108,7 @@ module olv_lpm_rx #(
           .train_seen  (lane_train_seen[lane]),
           .fts_seen    (lane_fts_seen[lane]),
           .train_found (lane_train_found[2*lane+:2]),
+          .train_epoch (lane_train_epoch[lane]),
           .offset      (lane_offset[3*lane+:3]),
           .offset_valid(lane_offset_valid[lane])
       );
@@ -114,14 +117,16 @@ module olv_lpm_rx #(
     end
   endgenerate
 
-  // raw TRAIN report, lowest lane gives the found width
+  // raw TRAIN report, lowest lane gives the found width and epoch
   always @(*) begin : train_report
     integer index;
     rx_lane_train  = lane_train_seen;
     rx_train_found = `OLV_WIDTH_NONE;
+    rx_train_epoch = 1'b0;
     for (index = NUM_LANES - 1; index >= 0; index = index - 1) begin
       if (lane_train_seen[index]) begin
         rx_train_found = lane_train_found[2*index+:2];
+        rx_train_epoch = lane_train_epoch[index];
       end
     end
   end

@@ -29,6 +29,7 @@ module olv_lpm_rx_lane #(
     output reg               train_seen,
     output reg               fts_seen,
     output reg  [       1:0] train_found,
+    output reg               train_epoch,
     output reg  [       2:0] offset,
     output reg               offset_valid
 );
@@ -163,6 +164,7 @@ module olv_lpm_rx_lane #(
       train_seen   <= 1'b0;
       fts_seen     <= 1'b0;
       train_found  <= `OLV_WIDTH_NONE;
+      train_epoch  <= 1'b0;
       offset       <= 3'd0;
       offset_valid <= 1'b0;
     end else begin
@@ -170,6 +172,7 @@ module olv_lpm_rx_lane #(
       fts_seen   <= raw_fts;
       if (raw_train) begin
         train_found <= phy_data[`OLV_F_TRAIN_FOUND];
+        train_epoch <= phy_data[`OLV_F_TRAIN_EPOCH];
       end
       if (raw_train | raw_fts) begin
         offset       <= rx_count - phy_data[`OLV_F_SLOT];

@@ -182,6 +182,12 @@ module olv_lpm_power_checker #(
       in_training |-> (&rx_req_p0) && ((tx_req_p0 | tx_req_p1) == '1) &&
       (l1_settling || (&tx_req_p0)));
 
+  // the guard lanes carry IDLE, not TRAIN, while they settle
+  no_train_while_settling :
+  assert property (@(posedge clk) disable iff (off) in_training && l1_settling && !$past(
+      in_l1
+  ) |-> !tx_ctrl_en);
+
   p1_in_l1_and_down :
   assert property (@(posedge clk) disable iff (off)
       in_l1 || in_down |-> (&tx_req_p1) && (&rx_req_p1) && tx_lane_on == '0);
@@ -256,7 +262,7 @@ module olv_lpm_power_checker #(
       (tx_l0s_state == `OLV_TXS_L0 || tx_l0s_state == `OLV_TXS_ENTRY)));
 
   ctrl_en_in_training :
-  assert property (@(posedge clk) disable iff (off) in_training |-> tx_ctrl_en);
+  assert property (@(posedge clk) disable iff (off) in_training && !l1_settling |-> tx_ctrl_en);
 
   // L0s
   if (HAS_L0S == 0) begin : g_no_l0s
@@ -463,5 +469,6 @@ bind olv_lpm_power olv_lpm_power_checker #(
     .ev_l1_exit(ev_l1_exit),
     .l1_commit        ((u_l1.state_reg == u_l1.ST_WAIT_RESP && u_l1.state_next == u_l1.ST_SEND_EIDLE) ||
                        (u_l1.state_reg == u_l1.ST_ANS_SEND && u_l1.state_next == u_l1.ST_ANS_WAIT)),
-    .l1_settling(u_l1.state_reg == u_l1.ST_SETTLE)
+    .l1_settling(u_l1.state_reg == u_l1.ST_SETTLE || u_l1.state_reg == u_l1.ST_DOWN ||
+                 u_l1.state_reg == u_l1.ST_IN_L1)
 );

@@ -13,12 +13,15 @@ module olv_lpm_retrain_checker #(
     input logic [15:0] cfg_cfg_timeout,
     input logic [ 3:0] cfg_cfg_count,
 
-    input logic train_start,
-    input logic train_busy,
-    input logic train_done,
-    input logic train_fail,
-    input logic peer_l0s_cap,
-    input logic peer_x2_cap,
+    input logic [2:0] link_state,
+    input logic       train_start,
+    input logic       train_busy,
+    input logic       train_done,
+    input logic       train_fail,
+    input logic       peer_l0s_cap,
+    input logic       peer_x2_cap,
+
+    input logic [`OLV_NUM_LANES-1:0] rx_lane_train,
 
     input logic                  rx_msg_valid,
     input logic [`OLV_MSG_W-1:0] rx_msg,
@@ -49,13 +52,29 @@ module olv_lpm_retrain_checker #(
     end
   end
 
-  wire off = !rst_n || !reset_seen;
+  wire  off = !rst_n || !reset_seen;
 
-  wire unused_msg_bits = ^{rx_msg[`OLV_MSG_W-1:16], rx_msg[`OLV_F_SLOT]};
-  wire rx_cfg = rx_msg_valid && rx_msg[`OLV_F_TYPE] == `OLV_BT_CFG;
+  wire  unused_msg_bits = ^{rx_msg[`OLV_MSG_W-1:19], rx_msg[16], rx_msg[`OLV_F_SLOT]};
+
+  // our own epoch, 0 after reset and toggled at every entry
+  logic epoch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch <= 1'b0;
+    end else if (train_start) begin
+      epoch <= !epoch;
+    end
+  end
+
+  // only a CFG that echoes the current epoch counts
+  wire rx_cfg_any = rx_msg_valid && rx_msg[`OLV_F_TYPE] == `OLV_BT_CFG;
+  wire rx_cfg = rx_cfg_any && rx_msg[`OLV_F_CFG_ECHO] == epoch;
   wire rx_cfg_bad = rx_cfg && (rx_msg[`OLV_F_WIDTH] == `OLV_WIDTH_NONE ||
                                (HAS_X2 == 0 && rx_msg[`OLV_F_WIDTH] == `OLV_WIDTH_X2));
   wire sent_cfg = train_req && train_grant && train_msg[`OLV_F_TYPE] == `OLV_BT_CFG;
+  wire sent_train = train_req && train_grant && train_msg[`OLV_F_TYPE] == `OLV_BT_TRAIN;
+  wire disabled = link_state == `OLV_LINK_DISABLED;
   wire sent_acked_cfg = sent_cfg && train_msg[`OLV_F_CFG_ACK];
 
   // what has happened since the entry, kept here from the ports alone
@@ -76,13 +95,13 @@ module olv_lpm_retrain_checker #(
       found <= 1'b0;
       idle_ack_seen <= 1'b0;
     end else begin
-      if (train_busy && rx_cfg && !rx_cfg_bad) begin
+      if (train_busy && found && rx_cfg && !rx_cfg_bad) begin
         peer_cfg_seen <= 1'b1;
         peer_width <= rx_msg[`OLV_F_WIDTH];
         peer_l0s <= rx_msg[`OLV_F_CFG_CAP_L0S];
         peer_x2 <= rx_msg[`OLV_F_CFG_CAP_X2];
       end
-      if (train_busy && rx_cfg && rx_msg[`OLV_F_CFG_ACK]) begin
+      if (train_busy && found && rx_cfg && rx_msg[`OLV_F_CFG_ACK]) begin
         ack_seen <= 1'b1;
       end
       if (train_busy && peer_cfg_seen &&
@@ -110,7 +129,24 @@ module olv_lpm_retrain_checker #(
       train_busy
   ) && !$past(
       train_start
+  ) && !$past(
+      disabled
   ) |-> train_done || train_fail);
+
+  // clearing ENABLE stops the unit in the next cycle, without a result
+  stop_on_disable :
+  assert property (@(posedge clk) disable iff (off)
+      disabled && !train_start |=> !train_busy && !train_done && !train_fail);
+
+  // epochs in the outgoing blocks
+  train_epoch_sent :
+  assert property (@(posedge clk) disable iff (off) sent_train && !$past(
+      train_start
+  ) |-> train_msg[`OLV_F_TRAIN_EPOCH] == epoch);
+
+  cfg_epoch_sent :
+  assert property (@(posedge clk) disable iff (off)
+      sent_cfg |-> train_msg[`OLV_F_CFG_EPOCH] == epoch);
 
   results_exclusive :
   assert property (@(posedge clk) disable iff (off) !(train_done && train_fail));
@@ -155,7 +191,7 @@ module olv_lpm_retrain_checker #(
 
   bad_cfg_fails :
   assert property (@(posedge clk) disable iff (off)
-      train_busy && rx_cfg_bad && !train_start |=> train_fail);
+      train_busy && found && rx_cfg_bad && !train_start && !disabled |=> train_fail);
 
   caps_from_cfg :
   assert property (@(posedge clk) disable iff (off)
@@ -198,26 +234,29 @@ module olv_lpm_retrain_checker #(
       dsk_train_req |-> dsk_train_width == `OLV_WIDTH_X8 || dsk_train_width == `OLV_WIDTH_X4 ||
       (HAS_X2 != 0 && dsk_train_width == `OLV_WIDTH_X2));
 
-  // Every training ends within three lock timeouts of width search, three of
-  // waiting for the peer and the configuration timeout. The slack covers the
-  // deskew answer and the step changes.
+  // Training bound of the interface specification (Timeouts, Bounds), from
+  // the cycle the link state becomes TRAINING (train_start) to the cycle it
+  // becomes L0 or LINK_DOWN, which is the cycle after the result pulse.
+  localparam int SEARCH_TRIES = (HAS_X2 != 0) ? 3 : 2;
   localparam int TRAIN_SLACK = 16;
-  logic [31:0] busy_cycles;
-  logic [31:0] busy_bound;
+  logic [31:0] entry_cycles;
+  logic [31:0] train_bound;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || train_start || !train_busy) begin
-      busy_cycles <= 0;
-    end else begin
-      busy_cycles <= busy_cycles + 1;
+    if (!rst_n || train_start) begin
+      entry_cycles <= 1;
+    end else if (train_busy) begin
+      entry_cycles <= entry_cycles + 1;
     end
     if (train_start) begin
-      busy_bound <= 6 * 32'(cfg_lock_timeout) + 32'(cfg_cfg_timeout) + TRAIN_SLACK;
+      train_bound <= (SEARCH_TRIES + 3) * 32'(cfg_lock_timeout) + 32'(cfg_cfg_timeout) +
+                     TRAIN_SLACK;
     end
   end
 
   training_bounded :
-  assert property (@(posedge clk) disable iff (off) train_busy |-> busy_cycles <= busy_bound);
+  assert property (@(posedge clk) disable iff (off)
+      train_busy || train_done || train_fail |-> entry_cycles + 1 <= train_bound);
 
   // coverage
   c_done :
@@ -246,12 +285,14 @@ bind olv_lpm_retrain olv_lpm_retrain_checker #(
     .cfg_lock_timeout(cfg_lock_timeout),
     .cfg_cfg_timeout (cfg_cfg_timeout),
     .cfg_cfg_count   (cfg_cfg_count),
+    .link_state      (link_state),
     .train_start     (train_start),
     .train_busy      (train_busy),
     .train_done      (train_done),
     .train_fail      (train_fail),
     .peer_l0s_cap    (peer_l0s_cap),
     .peer_x2_cap     (peer_x2_cap),
+    .rx_lane_train   (rx_lane_train),
     .rx_msg_valid    (rx_msg_valid),
     .rx_msg          (rx_msg),
     .rx_data_slot    (rx_data_slot),
