@@ -27,17 +27,38 @@ runs on one 320 MHz clock.
 
 ## Features
 
-What has been run and passes today:
+Everything below is exercised by `make test`, on two ports joined through a
+Python model of the PHY and the channel (see `doc/test_plan.rst`).
 
-- APB3 register file with every register of the interface specification
-  (section Registers), interrupt status and enable, 16-bit saturating error
-  counters and 32-bit residency counters, tested in its own bench
-  (`dv/unit/regs`) on all four shipped builds.
-- A C header for software, `sw/olv_lpm_regs.h`, whose offsets and reset
-  values that bench reads back through APB.
+- x8, x4 and x2 per direction, steered straight from the held transmit flit
+  (one, two or four cycles per flit) and assembled into one flit register on
+  the receive side, with a 2-entry deskew buffer per lane.
+- Training after enable with lock, deskew and configuration, falling back
+  from x8 to x4, x2 and link-down, with each direction settling at its own
+  width. Entry on loss of lock, framing errors, link-layer or software
+  requests, the peer's TRAIN, an L1 wake and a failed L0s exit.
+- Width changes under traffic (request, acknowledge, refusal, marker) with
+  tags, retries, the marker deadline and abort on retraining. Both ends
+  switch at the same flit.
+- L0s entry per transmitter on its idle timer and exit with a programmed
+  count of FTS blocks. L1 entry with the two-sided quiesce handshake,
+  tie-break of crossed requests, withdrawal before the commit point, and
+  wake from either end.
+- Control blocks replicated on every active lane, protected by a CRC-8 and
+  accepted on a strict majority, so a block corrupted on exactly half the
+  lanes is never taken.
+- No flit is lost, duplicated or reordered across width changes, L0s, L1 and
+  requested retrainings. Flits lost to a fault are dropped whole and
+  reported on `ll_rx_drop` and in `CNT_DROP`.
+- APB3 registers with interrupt status, error counters and residency
+  counters, and a C header, `sw/olv_lpm_regs.h`.
+- Build options for L0s, x2 and the residency counters. The four shipped
+  builds are linted and tested, and a mixed pair (one port without x2) is
+  tested too.
 
-The link itself (training, width change, L0s, L1) is being brought up and is
-not yet claimed here.
+The link protocol (width change, L1 and the configuration exit of
+training) is model-checked in Murphi with crossed and dropped messages
+(`make model`, outside CI).
 
 ## Results
 
@@ -46,13 +67,35 @@ measured by `make synth`:
 
 | Item | Measured | Target |
 |---|---|---|
-| Default build | 26,454 cells, 8,935 flops | under 30,000 cells |
-| Control units (regs, activity, power, width, retrain) | 4,171 cells, 754 flops | under 6,000 cells and 900 flops |
-| Register file with its counters | 2,048 cells, 435 flops | |
-| Worst setup slack | +449 ps | 0 ps or more |
+| Default build | 26,458 cells, 8,935 flops | under 30,000 cells |
+| Control units (regs, activity, power, width, retrain) | 4,180 cells, 754 flops | under 6,000 cells and 900 flops |
+| Receive path | 19,254 cells, 8,168 flops | |
+| Transmit path | 1,876 cells, 13 flops | |
+| Worst setup slack | +401 ps | 0 ps or more |
 
-These figures change with every RTL change; `build/synth/summary.txt` holds
-the latest run.
+Latency targets on the default build at full lane width (320 bits), worst
+case over the runs of `make test` (`test_width` and `test_l0s` at
+`LANE_W` 320), as defined in the interface specification, section Latency
+targets:
+
+| Target | Measured | Limit |
+|---|---|---|
+| Downshift, `s_tx_ready` low beyond the flit in progress | 2 cycles | 8 |
+| Upshift, WACK at the receive lanes to the first new-width word | 8 cycles | 16 |
+| L0s exit, flit presented to its first word on the lanes | 31 cycles | P0s exit latency + FTS count + 8 = 37 |
+
+Place and route (`make pnr`) and the equivalence and gate-level checks of a
+release are not set up yet.
+
+## Known issues
+
+- `test_faults` (fts_count_too_small): with an FTS count too short for the
+  receiver to relock, both ends retrain as specified, but a flit that
+  arrives while no lane of the receiver is locked is lost without a drop
+  report (one to three flits per run). The runs are marked `known` in
+  `dv/tests.list`.
+- Coverage (`make coverage`) runs but is not part of CI yet, and formal
+  proofs are not written yet.
 
 ## Builds
 
