@@ -1,0 +1,131 @@
+#!/usr/bin/env python3
+"""Draw RTL lines for planted faults and append them to the mutant table."""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+
+# unit files by kind, and the test that each unit's faults are run against
+CONTROL_FILES = {
+    "olv_lpm_regs.v": "unit:regs",
+    "olv_lpm_counters.v": "unit:regs",
+    "olv_lpm_activity.v": "unit:activity",
+    "olv_lpm_power.v": "test_retrain",
+    "olv_lpm_power_l1.v": "test_l1",
+    "olv_lpm_retrain.v": "test_training",
+    "olv_lpm_width.v": "test_width",
+}
+DATA_FILES = {
+    "olv_lpm_tx.v": "test_width",
+    "olv_lpm_rx.v": "unit:rx",
+    "olv_lpm_rx_lane.v": "unit:rx",
+    "olv_lpm_rx_deskew.v": "unit:rx",
+    "olv_lpm_rx_decode.v": "unit:rx",
+    "olv_lpm_rx_flit.v": "unit:rx",
+}
+
+# fault operators, tried in order from a position that rotates per row
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<=\s)&(?=\s)", "|"),
+    (r"(?<=\s)\|(?=\s)", "&"),
+    (r"~(?![&|^])", ""),
+    (r"!(?!=)", ""),
+    (r"\+ 1\b", "- 1"),
+    (r"- 1\b", "+ 1"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<=\s)<(?=\s)", "<="),
+    (r"(?<=\s)>=(?=\s)", ">"),
+]
+
+SKIP = re.compile(
+    r"^\s*(//|`|\*|input|output|inout|wire|reg|integer|localparam|parameter|module|endmodule|"
+    r"begin|end\b|else\s*$|default|always|initial|generate|endgenerate|genvar|function|endfunction|for\b|if \(!rst_n\)|\)|\.|$)"
+)
+
+
+def candidate_lines(files):
+    lines = []
+    for name in sorted(files):
+        path = os.path.join(ROOT, "rtl", name)
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                text = text.rstrip("\n")
+                if SKIP.match(text) or "!==" in text or "===" in text:
+                    continue
+                if any(re.search(pattern, text.split("//")[0]) for pattern, _ in OPERATORS):
+                    lines.append("%s:%d" % (name, number))
+    return lines
+
+
+def shuffle_pick(lines, count):
+    result = subprocess.run(
+        ["shuf", "-n", str(count)], input="\n".join(lines) + "\n", capture_output=True, text=True, check=True
+    )
+    return result.stdout.split()
+
+
+def mutate(text, start):
+    code = text.split("//")[0].rstrip()
+    for step in range(len(OPERATORS)):
+        pattern, new = OPERATORS[(start + step) % len(OPERATORS)]
+        match = re.search(pattern, code)
+        if match:
+            return code.strip(), (code[: match.start()] + new + code[match.end() :]).strip()
+    return None
+
+
+def read_table():
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    rows.append(line.rstrip("\n").split("\t"))
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--control", type=int, default=15, help="rows from the control units")
+    parser.add_argument("--data", type=int, default=15, help="rows from the data-path units")
+    args = parser.parse_args()
+
+    rows = read_table()
+    taken = {(row[1], row[2]) for row in rows}
+    new_rows = []
+    for files, count in ((CONTROL_FILES, args.control), (DATA_FILES, args.data)):
+        pool = [line for line in candidate_lines(files) if tuple(line.split(":")) not in taken]
+        for place in shuffle_pick(pool, count):
+            name, number = place.split(":")
+            with open(os.path.join(ROOT, "rtl", name)) as handle:
+                text = handle.read().split("\n")[int(number) - 1]
+            fault = mutate(text, len(rows) + len(new_rows))
+            if fault is None:
+                continue
+            test = files[name]
+            new_rows.append([name, number, fault[0], fault[1], test])
+
+    header = not os.path.exists(TABLE)
+    with open(TABLE, "a") as handle:
+        if header:
+            handle.write("# Deliberate test bugs: planted one-line faults, each applied to a copy of the RTL\n")
+            handle.write("# and run against the named test. Rows are only ever added.\n")
+            handle.write("# id\tfile\tline\told text\tnew text\ttest\n")
+        for index, row in enumerate(new_rows, len(rows) + 1):
+            handle.write("m%02d\t%s\n" % (index, "\t".join(row)))
+    print("added %d rows to %s" % (len(new_rows), os.path.relpath(TABLE, ROOT)))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
