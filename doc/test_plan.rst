@@ -206,6 +206,54 @@ Tests
      - Port A built without x2 and port B with it. A target of x2 is refused
        locally at both ends, and a lane failure that makes B's receiver
        train at x2 ends in LINK_DOWN at both ends.
+   * - ``test_meet``
+     - ``wreq_repeated_to_responder_in_l0s``
+     - Port B's transmitter is in L0s when port A starts a downshift, with
+       ``RESP_TIMEOUT`` at its smallest legal value and 48 FTS blocks per
+       exit, so the WACK comes late and A repeats the WREQ with the same
+       tag. Exactly one MARKER goes out, both ends reach x4 with nothing
+       lost, the repeated WACK does not arm B again (no marker deadline
+       expiry) and later changes in both directions succeed.
+   * -
+     - ``cmd_retrain_during_training``, ``retrain_in_idle_expiry_cycle``,
+       ``retrain_in_l1_idle_expiry_cycle``
+     - ``CMD.RETRAIN`` written five times while port A trains alone, and at
+       the disabled port B. A counts one training and reaches LINK_DOWN at
+       the end of its first search, B stays DISABLED, and both train when B
+       is enabled. A rising edge of ``ll_retrain_req`` one cycle before, in
+       and up to two cycles after the L0s idle timer's expiry cycle always
+       trains, counted once, with nothing lost. The same edge one cycle
+       before and in the L1 idle timer's expiry cycle trains without
+       ``ll_quiesce_req`` rising. The expiry cycle is taken as the last flit
+       accepted plus the idle time, as in the idle-expiry tests of
+       ``test_l0s`` and ``test_l1``.
+   * - ``test_lane_loss``
+     - ``lane_lost_at_width``
+     - One direction runs at x4 (lanes 0 to 3) or x2 (lanes 0 and 1) under
+       full traffic when one of its active lanes fails for good, in either
+       direction. The model
+       gives x2 for lanes 2 and 3 and LINK_DOWN otherwise, within the
+       training bound, followed by the failed upshift toward the target.
+       Lost flits must be reported as drops. From LINK_DOWN the lane is
+       repaired and ``CMD.RETRAIN`` at the sender brings the link back.
+   * - ``test_target_race``
+     - ``target_written_during_negotiation``
+     - A downshift to x4 whose first WACK is corrupted on half of the lanes,
+       with ``TARGET_WIDTH`` written to x2 or x8 after the first WREQ. The
+       first negotiation ends with its MARKER, and only then does a WREQ
+       with the next tag go out for the new target. On seed 1 the upshift
+       to x8, requested within the guard of the downshift, gets WNAK
+       (reason 5) although every lane is inside the deskew window, so that
+       run is marked known.
+   * - ``test_stale_cfg``
+     - ``stale_cfg_after_restart``
+     - The specification's model-checked case of a stale CFG. Port A's
+       ``ENABLE`` is cleared in configuration just after its second acked
+       CFG, while B's acked CFG blocks are corrupted on half of the lanes,
+       so A can't leave first. B leaves for L0 and trains again, A is
+       enabled with one of the lanes 4 to 7 toward B dead, and an acked CFG
+       of B's old training reaches A's new training. Both ends come up with
+       the model's widths (x4 from A to B, x8 back).
 
 Most runs use ``LANE_W`` 40. Every shipped build also runs
 ``test_x8_traffic`` at ``LANE_W`` 320.

@@ -175,10 +175,14 @@ class Channel:
         """Lock loss on lanes that starts start_in cycles from now."""
         self.pending_drops.append([start_in, list(lanes), cycles])
 
-    def corrupt(self, block_type, lanes, count=1, skip=0, bits=None):
-        """Flip one bit of the next matching control blocks on the given lanes."""
+    def corrupt(self, block_type, lanes, count=1, skip=0, bits=None, when=None):
+        """Flip one bit of the next matching control blocks on the given lanes.
+
+        when, if given, is called with the lowest active lane's block word and
+        narrows the match further.
+        """
         self.corruptions.append(
-            {"type": block_type, "mask": lane_mask(lanes), "count": count, "skip": skip, "bits": bits}
+            {"type": block_type, "mask": lane_mask(lanes), "count": count, "skip": skip, "bits": bits, "when": when}
         )
 
     # per-cycle work
@@ -193,6 +197,8 @@ class Channel:
             if request["count"] <= 0:
                 continue
             if request["type"] is not None and request["type"] != block_type:
+                continue
+            if request["when"] is not None and not request["when"](data >> (first * self.lane_w)):
                 continue
             if request["skip"] > 0:
                 request["skip"] -= 1
