@@ -23,7 +23,7 @@ endif
 
 LINT_WAIVERS = rtl/olv_lpm_lint.vlt
 
-.PHONY: all lint elab test coverage synth model clean
+.PHONY: all lint elab test coverage synth model mutants clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -69,6 +69,11 @@ synth:
 
 model:
 	$(MAKE) -C model
+
+# mutants: every planted fault of dv/mutants/mutants.tsv, each on a copy of
+# the committed project, run against its named test
+mutants:
+	python3 dv/mutants/run.py --out $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)
