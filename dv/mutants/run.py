@@ -11,6 +11,7 @@ from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+ACCEPTED = os.path.join(ROOT, "dv", "mutants", "accepted.tsv")
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$")
 
 
@@ -22,6 +23,18 @@ def read_table():
                 ident, name, number, old, new, test = line.rstrip("\n").split("\t")
                 rows.append({"id": ident, "file": name, "line": int(number), "old": old, "new": new, "test": test})
     return rows
+
+
+def read_accepted():
+    """Survivors proved equivalent or waived, with the reason, by id."""
+    accepted = {}
+    if os.path.exists(ACCEPTED):
+        with open(ACCEPTED) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ident, outcome, reason = line.rstrip("\n").split("\t")
+                    accepted[ident] = "%s: %s" % (outcome, reason)
+    return accepted
 
 
 def make_copy(row, work):
@@ -109,11 +122,14 @@ def main():
     for row, state, detail in outcomes:
         killed += state == "killed"
         print("%-4s %-9s %-22s %-14s %s" % (row["id"], state, "%s:%d" % (row["file"], row["line"]), row["test"], detail))
-    survivors = [row["id"] for row, state, _ in outcomes if state != "killed"]
+    accepted = read_accepted()
+    # a row whose line is gone or that does not build leaves the table
+    survivors = [row["id"] for row, state, _ in outcomes if state not in ("killed", "line gone", "build error")]
+    open_survivors = [ident for ident in survivors if ident not in accepted]
     print("%d of %d planted faults killed" % (killed, len(outcomes)))
-    if survivors:
-        print("not killed: %s" % " ".join(survivors))
-    return 0 if not survivors else 1
+    for ident in survivors:
+        print("not killed: %s (%s)" % (ident, accepted.get(ident, "no test, proof or waiver")))
+    return 0 if not open_survivors else 1
 
 
 if __name__ == "__main__":

@@ -84,9 +84,6 @@ targets:
 | Upshift, WACK at the receive lanes to the first new-width word | 8 cycles | 16 |
 | L0s exit, flit presented to its first word on the lanes | 31 cycles | P0s exit latency + FTS count + 8 = 37 |
 
-Place and route (`make pnr`) and the equivalence and gate-level checks of a
-release are not set up yet.
-
 ## Known issues
 
 - `test_faults` (fts_count_too_small): with an FTS count too short for the
@@ -94,8 +91,15 @@ release are not set up yet.
   arrives while no lane of the receiver is locked is lost without a drop
   report (one to three flits per run). The runs are marked `known` in
   `dv/tests.list`.
+- `test_target_race` (seed 1): an upshift to x8 requested while the lanes
+  of the downshift just before it are still in their guard period is
+  refused with WNAK reason 5 (skew), although every relocked lane lies
+  inside the deskew window. The link stays at the old width and keeps
+  working. The run is marked `known`.
 - Coverage (`make coverage`) runs but is not part of CI yet, and formal
   proofs are not written yet.
+- Place and route (`make pnr`), the equivalence check of the routed
+  netlist and the gate-level test of a release are not set up yet.
 
 ## Builds
 
