@@ -2,8 +2,17 @@
 
 import cocotb
 
-from olv_const import CMD_RETRAIN, REG_CMD, REG_CNT_RETRAIN, WIDTH_X2, WIDTH_X4, WIDTH_X8
-from olv_flows import FULL, bring_up, make_pair, negotiation_bound, settle_and_compare, training_bound
+from olv_const import BT_FTS, CMD_RETRAIN, REG_CMD, REG_CNT_RETRAIN, WIDTH_X2, WIDTH_X4, WIDTH_X8
+from olv_flows import (
+    FULL,
+    bring_up,
+    entry_bound,
+    in_l0s,
+    make_pair,
+    negotiation_bound,
+    settle_and_compare,
+    training_bound,
+)
 from olv_link import CheckError
 
 
@@ -65,3 +74,37 @@ async def receive_ready_holds(dut, width):
     for port in bench.ports:
         bench.log.info("%s: %d flits dropped in holds", port.scoreboard.name, port.scoreboard.drop_total)
     await settle_and_compare(bench, model, 100, FULL)
+
+
+async def exit_with_full_fts(bench, model, port):
+    """Wait for the transmitter to settle in L0s, then wake it with one flit and count its FTS."""
+    await bench.wait_until(lambda: in_l0s(bench, model, port), entry_bound(bench) + 200, "port %s in L0s" % port.name)
+    await bench.cycles(bench.rng.randint(5, 40))
+    before = port.tx_counts.get(BT_FTS, 0)
+    start = bench.cycle + 1
+    port.source.present_at(start)
+    await bench.wait_until(lambda: port.last_data_cycle >= start, 2000, "flit sent after L0s")
+    sent = port.tx_counts.get(BT_FTS, 0) - before
+    if sent != bench.timeouts.fts_count:
+        raise CheckError("port %s: %d FTS on the wire at an L0s exit, FTS_COUNT is %d" % (port.name, sent, bench.timeouts.fts_count))
+
+
+@cocotb.test()
+async def retrain_with_transmitter_in_l0s(dut):
+    """CMD.RETRAIN while port A's transmitter is in L0s, with a full FTS run at every exit before and after."""
+    bench, model = await make_pair(dut, variant=30)
+    a = bench.a
+    await bring_up(bench, model, l0s=True)
+    await exit_with_full_fts(bench, model, a)
+
+    await bench.wait_until(lambda: in_l0s(bench, model, a), entry_bound(bench) + 200, "port A back in L0s")
+    bench.log.info("CMD.RETRAIN at port A with its transmitter in L0s")
+    await bench.write(a, REG_CMD, CMD_RETRAIN)
+    await wait_retrained(bench, a)
+    model.train()
+    await settle_and_compare(bench, model, negotiation_bound(bench), FULL, hold=50)
+
+    for round_index in range(3):
+        await exit_with_full_fts(bench, model, a)
+    await bench.drain()
+    bench.final_checks()
