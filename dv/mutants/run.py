@@ -122,7 +122,14 @@ def main():
     for row, state, detail in outcomes:
         killed += state == "killed"
         print("%-4s %-9s %-22s %-14s %s" % (row["id"], state, "%s:%d" % (row["file"], row["line"]), row["test"], detail))
+    # a survivor accepted as equivalent must pass its proof again
     accepted = read_accepted()
+    for ident in list(accepted):
+        if any(row["id"] == ident and state == "survived" for row, state, _ in outcomes):
+            prover = os.path.join(ROOT, "dv", "mutants", "proofs", "prove.py")
+            proof = subprocess.run([sys.executable, prover, ident], capture_output=True, text=True)
+            if proof.returncode != 0:
+                del accepted[ident]
     # a row whose line is gone or that does not build leaves the table
     survivors = [row["id"] for row, state, _ in outcomes if state not in ("killed", "line gone", "build error")]
     open_survivors = [ident for ident in survivors if ident not in accepted]

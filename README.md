@@ -58,7 +58,10 @@ Python model of the PHY and the channel (see `doc/test_plan.rst`).
 
 The link protocol (width change, L1 and the configuration exit of
 training) is model-checked in Murphi with crossed and dropped messages
-(`make model`, outside CI).
+(`make model`, outside CI). Thirty one-line faults planted on copies of the
+RTL (`dv/mutants/mutants.tsv`, deliberate test bugs) are run against their
+tests by `make mutants`: 27 are killed and 3 are proved equivalent at their
+unit's outputs (`dv/mutants/survivors.rst`).
 
 ## Results
 
@@ -117,7 +120,7 @@ and synthesis all take. Read a list with `-f` from the repository root.
 ## Running the checks
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
 
 - `make lint` runs Verilator (`--lint-only -Wall`) and slang on each build.
@@ -135,6 +138,10 @@ make lint elab test
   and reports line and branch coverage of each RTL file against 90 %.
   Exclusions, each with its reason, go in `dv/coverage_exclusions.txt`.
 - `make model` runs the Murphi protocol models.
+- `make mutants` applies each planted fault of `dv/mutants/mutants.tsv` to a
+  copy of the committed project and runs its named test. It fails on a
+  fault that is neither killed nor listed with a passing equivalence proof
+  in `dv/mutants/accepted.tsv`.
 
 `TOP=olv_lpm_regs` (or another unit) runs `lint` and `elab` on that unit
 alone. Every output goes under `build/` (`BUILD=dir` moves it).
