@@ -70,11 +70,11 @@ measured by `make synth`:
 
 | Item | Measured | Target |
 |---|---|---|
-| Default build | 26,458 cells, 8,935 flops | under 30,000 cells |
-| Control units (regs, activity, power, width, retrain) | 4,180 cells, 754 flops | under 6,000 cells and 900 flops |
-| Receive path | 19,254 cells, 8,168 flops | |
-| Transmit path | 1,876 cells, 13 flops | |
-| Worst setup slack | +401 ps | 0 ps or more |
+| Default build | 26,484 cells, 8,935 flops | under 30,000 cells |
+| Control units (regs, activity, power, width, retrain) | 4,162 cells, 746 flops | under 6,000 cells and 900 flops |
+| Receive path | 19,294 cells, 8,176 flops | |
+| Transmit path | 1,880 cells, 13 flops | |
+| Worst setup slack | +409 ps | 0 ps or more |
 
 Latency targets on the default build at full lane width (320 bits), worst
 case over the runs of `make test` (`test_width` and `test_l0s` at
