@@ -10,17 +10,13 @@ from concurrent.futures import ProcessPoolExecutor
 
 from cocotb_tools.runner import get_runner
 
+from regress import BUILDS
+
 sys.dont_write_bytecode = True
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 BUILD_ROOT = os.path.join(ROOT, "build", "dv")
 
-BUILDS = {
-    "default": {"HAS_L0S": 1, "HAS_X2": 1, "HAS_RESIDENCY": 1},
-    "no_l0s": {"HAS_L0S": 0, "HAS_X2": 1, "HAS_RESIDENCY": 1},
-    "no_x2": {"HAS_L0S": 1, "HAS_X2": 0, "HAS_RESIDENCY": 1},
-    "no_residency": {"HAS_L0S": 1, "HAS_X2": 1, "HAS_RESIDENCY": 0},
-}
 
 
 class Run:

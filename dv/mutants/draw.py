@@ -7,8 +7,9 @@ import re
 import subprocess
 import sys
 
+from run import TABLE, read_table
+
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
-TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 
 # unit files by kind, and the test that each unit's faults are run against
 CONTROL_FILES = {
@@ -84,24 +85,14 @@ def mutate(text, start):
     return None
 
 
-def read_table():
-    rows = []
-    if os.path.exists(TABLE):
-        with open(TABLE) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith("#"):
-                    rows.append(line.rstrip("\n").split("\t"))
-    return rows
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--control", type=int, default=15, help="rows from the control units")
     parser.add_argument("--data", type=int, default=15, help="rows from the data-path units")
     args = parser.parse_args()
 
-    rows = read_table()
-    taken = {(row[1], row[2]) for row in rows}
+    rows = read_table() if os.path.exists(TABLE) else []
+    taken = {(row["file"], str(row["line"])) for row in rows}
     new_rows = []
     for files, count in ((CONTROL_FILES, args.control), (DATA_FILES, args.data)):
         pool = [line for line in candidate_lines(files) if tuple(line.split(":")) not in taken]
