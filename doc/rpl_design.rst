@@ -1,0 +1,315 @@
+Olivares-RPL design description
+===============================
+
+Olivares-RPL is built from eight units and two RAM wrappers, wired together
+by the top ``olv_rpl``, which holds no logic of its own apart from the OR of
+the protocol-error events. What the block does at its ports is given in the
+Olivares-RPL interface specification. This page says which unit does what,
+and what passes between them, so that each unit can be designed and checked
+on its own.
+
+.. code-block:: text
+
+        transaction layer                                  APB3
+     s_tx (payload)       m_rx (payload)                     |
+          |                    ^                        +----------+
+          v                    |                        | olv_rpl_ | -> irq
+    +-----------+  read  +-----------+   +----------+   |  regs    |
+    | olv_rpl_tx|<-------| olv_rpl_  |   | olv_rpl_ |   +----------+
+    | source mux|  write | replay    |   | rxbuf    |      config,
+    | header,CRC|------->| 1-port RAM|   | 1R1W RAM |      events
+    | out reg   |        +-----------+   +----------+
+    +-----------+             ^  ack, NAK      ^ write
+          |     +-----------+ |   +---------+  |
+          |     | olv_rpl_  |-+---| olv_rpl_|--+
+          |     | link      |     | rx      |<------ s_flit (from the LPM)
+          |     | INIT,     |     | CRC,    |
+          |     | credits,  |     | decode  |---> olv_rpl_seq
+          |     | ACK, quiesce    +---------+     bitmap, ACK, NAK
+          v     +-----------+
+     m_flit (to the LPM)
+
+Timing rules between units
+--------------------------
+
+Every unit output is either a register or combinational from registers and
+the current cycle's inputs as listed below. The combinational paths that
+cross units in one cycle are these, and no others:
+
+- the received flit: ``s_flit_data`` through the CRC check and the header
+  decode of ``olv_rpl_rx``, the window look-up of ``olv_rpl_seq``
+  (``seq_new``, ``seq_dup``) and the slot look-up of ``olv_rpl_rxbuf``
+  (``slot_busy``), back to ``olv_rpl_rx``, which raises ``rx_write`` and the
+  other ``rx_*`` strobes that the units register,
+- the transmit choice: ``olv_rpl_tx`` decides ``s_tx_ready`` and what
+  loads into the output register from registered inputs, ``s_tx_vc`` and
+  ``m_flit_ready``, and its ``tx_*`` strobes and ``rp_take`` are
+  registered by the other units in the same cycle,
+- ``flush`` from ``olv_rpl_link``, combinational from its registers,
+  ``cfg_enable`` and the decoded INIT strobes, which every unit takes as a
+  synchronous clear with priority over everything else.
+
+``rx_enable``, ``running``, ``init_due``, ``ack_due``, ``replay_busy``,
+``rp_valid``, ``window_open``, ``tx_credit`` and ``tx_slot`` depend only on
+registers, so the transmit choice never waits for the received flit.
+
+Shared names
+------------
+
+Sequence numbers (``SEQ_W`` = 10 bits), VCs (2 bits), slots (8 bits) and
+credit counts (9 bits) are as in the flit format. ``*_valid`` and ``ev_*``
+signals are one-cycle strobes unless said otherwise. Per-VC buses pack VC
+*v* at ``[v*W +: W]``.
+
+Units
+-----
+
+olv_rpl_regs
+~~~~~~~~~~~~
+
+APB3 slave with the registers of the specification. ``cfg_*`` outputs are
+the register fields. ``cfg_split_ok`` is combinational: the ``CREDIT``
+fields of the VCs below ``NUM_VC`` add up to ``RX_DEPTH`` or less. The unit
+sets ``IRQ_STATUS`` bit 6 itself when ``ENABLE`` is written to 1 without
+``cfg_split_ok``. ``events`` is a vector of strobes, one per counter in the
+order of the ``CNT_*`` registers, each counting one in a cycle where it is
+high. ``ev_up`` and the ``events`` bits of flush, corrupt flit, drop,
+protocol error, retraining and replay timer set ``IRQ_STATUS`` bits 0, 1, 2,
+3, 4, 5 and 7. ``state``, ``peer_init_seen``, ``retrain_blocked`` and
+``replay_busy`` are read in ``STATUS``.
+
+olv_rpl_link
+~~~~~~~~~~~~
+
+The layer state, the INIT exchange, the credits of both directions, the ACK
+schedule and the quiesce acknowledgement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``state``, ``running``
+     - out
+     - Layer state register, and state = RUNNING.
+   * - ``rx_enable``
+     - out
+     - DATA and ACK flits are handled: RUNNING, or INIT with a peer INIT
+       seen (the flit that makes the layer go RUNNING is handled too).
+   * - ``flush``
+     - out
+     - Combinational strobe: an INIT without ``SEEN`` received in RUNNING
+       (``rx_init`` and not ``rx_init_seen``), or ``cfg_enable`` low in
+       INIT or RUNNING.
+   * - ``peer_init_seen``
+     - out
+     - A peer INIT has been received in this initialisation. Goes into the
+       ``SEEN`` bit of the INITs sent.
+   * - ``local_size``
+     - out
+     - Receive region sizes per VC, taken from ``cfg_credit`` when leaving
+       DISABLED.
+   * - ``tx_credit``, ``tx_slot``
+     - out
+     - Per VC: a credit is available, and the slot the next DATA flit of
+       that VC takes. Both registered.
+   * - ``init_due``
+     - out
+     - An INIT is due (INIT state, ``ll_link_up``, interval elapsed).
+       Cleared by ``tx_load`` of type INIT.
+   * - ``ack_due``
+     - out
+     - An ACK flit is due. Cleared by ``tx_load`` of type DATA or ACK.
+   * - ``hdr_credit_*``, ``hdr_refresh``
+     - out
+     - The credit return and refresh flag for the next DATA or ACK header.
+       The choice moves on at every ``tx_load`` of those types.
+   * - ``ll_quiesce_ack``, ``tl_up``, ``tl_flushed``
+     - out
+     - Port outputs, all registers.
+   * - ``rx_init``, ``rx_init_seen``, ``rx_init_credit``
+     - in
+     - A good INIT flit, in any state but DISABLED, with its fields.
+   * - ``rx_hdr_ok``, ``rx_credit_*``, ``rx_refresh``
+     - in
+     - The common fields of a handled DATA or ACK flit.
+   * - ``rx_dup``
+     - in
+     - A duplicate DATA flit was handled (an ACK is owed).
+   * - ``tx_load``, ``tx_load_type``
+     - in
+     - A flit of that type entered the output register.
+   * - ``tx_data_load``, ``tx_data_vc``
+     - in
+     - A new DATA flit used a slot of that VC.
+   * - ``tx_taken``
+     - in
+     - A payload was taken from the transaction layer (for the quiesce
+       acknowledgement).
+   * - ``out_valid``
+     - in
+     - The output register holds a flit.
+   * - ``seq_ack``, ``nak_valid``
+     - in
+     - Cumulative acknowledgement and NAK pending, from ``olv_rpl_seq``.
+   * - ``replay_empty``, ``rxbuf_empty``, ``freed``
+     - in
+     - No unacknowledged flit, no payload held, freed counts per VC.
+   * - ``ev_up``, ``ev_flush``, ``ev_refresh``, ``ev_credit_err``
+     - out
+     - RUNNING entered, a reported flush, a refresh requested, a credit
+       return out of range.
+
+olv_rpl_tx
+~~~~~~~~~~
+
+The source choice, header composition, one CRC tree and the clock-gated
+output register. It loads a flit when the register is empty or its flit is
+taken in this cycle, choosing INIT (``init_due``), then a replayed flit
+(``rp_valid``), then a new DATA flit (``s_tx_valid`` and ``s_tx_ready``),
+then an ACK flit (``ack_due``). ``s_tx_ready`` is ``running``, the register
+able to load, no ``init_due``, no ``replay_busy``, ``window_open``, and
+``tx_credit`` of ``s_tx_vc`` with ``s_tx_vc`` below ``NUM_VC``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``tx_load``, ``tx_load_type``
+     - out
+     - A flit enters the output register in this cycle, and its type.
+   * - ``tx_data_load``, ``tx_data_vc``, ``tx_data_slot``
+     - out
+     - A new DATA flit is taken, with its VC and slot (from ``tx_slot``);
+       the replay buffer writes it with ``s_tx_data`` at ``next_seq``.
+   * - ``rp_take``
+     - out
+     - The presented replay flit enters the output register.
+   * - ``tx_nak_sent``
+     - out
+     - The header loaded carries the pending NAK (``nak_valid``).
+   * - ``next_seq``
+     - in
+     - ``SEQ`` of a new DATA flit, and of an ACK flit.
+   * - ``rp_valid``, ``rp_seq``, ``rp_vc``, ``rp_slot``, ``rp_payload``
+     - in
+     - The replay flit presented by ``olv_rpl_replay``.
+
+olv_rpl_replay
+~~~~~~~~~~~~~~
+
+The one-port replay RAM of ``REPLAY_DEPTH`` entries through
+``olv_rpl_ram_1p``, each entry holding the payload, VC and slot of one
+DATA flit at its sequence number modulo ``REPLAY_DEPTH``. It keeps the
+oldest unacknowledged number and ``next_seq``, the replay run, the replay
+timer and the retry count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``window_open``
+     - out
+     - Fewer than ``REPLAY_DEPTH`` flits are unacknowledged.
+   * - ``replay_busy``
+     - out
+     - Registered: a run is pending or under way, or a replay flit is
+       presented. No new DATA flit may load while it is high, so the RAM is
+       never written in a cycle it is read.
+   * - ``rp_valid`` and its fields
+     - out
+     - A flit read from the RAM is presented. It stays presented, with the
+       RAM's read data held, until ``rp_take``.
+   * - ``replay_empty``
+     - out
+     - No flit is unacknowledged.
+   * - ``ll_retrain_req``, ``retrain_blocked``
+     - out
+     - Port pulse, and the request has been made and the acknowledgement
+       has not advanced since.
+   * - ``ev_replay``, ``ev_replay_timer``, ``ev_retrain``, ``ev_ack_err``
+     - out
+     - A run started, the timer expired, retraining requested, an ``ACK``
+       field out of range.
+   * - ``rx_hdr_ok``, ``rx_ack``, ``rx_nak_*``
+     - in
+     - The peer's acknowledgement and NAK from a handled DATA or ACK flit.
+   * - ``ll_link_up``, ``ll_quiesce_req``
+     - in
+     - For the replay after a fault training and the timer.
+
+olv_rpl_rx
+~~~~~~~~~~
+
+CRC check and header decode of the flit on ``s_flit_data``, with one CRC
+tree. It drives ``s_flit_ready`` (a register, high from the second cycle
+after reset). In a cycle with ``s_flit_valid``, outside DISABLED:
+
+- a corrupt flit gives ``ev_crc``, and ``rx_bad`` when ``rx_enable``,
+- an ``ll_rx_drop`` pulse gives ``ev_drop``, and ``rx_bad`` when
+  ``rx_enable``,
+- a good INIT gives ``rx_init`` with its fields,
+- a good DATA or ACK flit is handled when ``rx_enable``. ``rx_seq``,
+  ``rx_vc`` and ``rx_slot`` are the decoded fields (``rx_seq`` is ``SEQ``
+  for both types). A DATA flit is classified with ``seq_new`` and
+  ``seq_dup`` from ``olv_rpl_seq`` and ``slot_busy`` from
+  ``olv_rpl_rxbuf``: new and valid gives ``rx_write`` and ``rx_hdr_ok``,
+  duplicate gives ``rx_dup`` and ``rx_hdr_ok``, anything else ``ev_proto``.
+  A good ACK flit gives ``rx_ack_flit`` and ``rx_hdr_ok``.
+- a type 0 flit with a good CRC gives ``ev_proto``.
+
+``rx_hdr_ok`` qualifies ``rx_ack``, ``rx_nak_*``, ``rx_credit_*`` and
+``rx_refresh``. ``ev_nak_rx`` is ``rx_hdr_ok`` with ``NAK_VALID``.
+``rx_payload`` is the payload field of ``s_flit_data``, wired straight
+through.
+
+olv_rpl_seq
+~~~~~~~~~~~
+
+The received bitmap over the window, the cumulative acknowledgement
+``seq_ack``, the next unseen number, the pending NAK range and the NAK timer.
+``seq_new`` and ``seq_dup`` are the look-up of ``rx_seq`` against the window
+and the bitmap. ``rx_write`` sets the bit of ``rx_seq``. ``rx_write`` and
+``rx_ack_flit`` open a gap when ``rx_seq`` (plus one for DATA) is past the
+next unseen number, and ``rx_bad`` NAKs the next unseen number.
+``tx_nak_sent`` clears the range sent and starts the NAK timer, while a gap
+opened in the same cycle stays pending.
+
+olv_rpl_rxbuf
+~~~~~~~~~~~~~
+
+The receive buffer through ``olv_rpl_ram_1r1w``, one region per VC at the
+bases given by ``local_size``, a valid bit per slot, a head slot and a freed
+count per VC, and the transaction-layer receive port. ``rx_write`` writes
+``rx_payload`` at the region of ``rx_vc``, slot ``rx_slot``, and sets its
+valid bit. ``slot_busy`` is the valid bit at ``rx_vc`` and ``rx_slot``. The
+RAM's read data register is ``m_rx_data``. A read of a VC's head is issued
+when the presented payload transfers, or nothing is presented, or the
+presented VC is not ready and another VC's head is valid with its ready
+high, following the switching rule and round robin of the specification.
+``freed`` counts payloads transferred per VC, modulo 512. ``rxbuf_empty``:
+no valid bit is set.
+
+olv_rpl_crc
+~~~~~~~~~~~
+
+CRC-32C of 2,528 bits in one cycle, combinational. Each output bit is the
+XOR of the input bits selected by a constant mask, plus a constant for the
+initial and final values. The masks are computed at elaboration by a
+constant function that runs the bit-serial CRC over a single set bit.
+
+RAM wrappers
+~~~~~~~~~~~~
+
+``olv_rpl_ram_1p`` (one port) and ``olv_rpl_ram_1r1w`` (one read and one
+write port) take ``DEPTH`` and ``WIDTH`` and have ``wr_en``, ``wr_addr``,
+``wr_data``, ``rd_en``, ``rd_addr`` and ``rd_data``. A read returns its data
+in the next cycle, and ``rd_data`` holds it until the next read. The
+one-port wrapper must never see ``wr_en`` and ``rd_en`` in one cycle. The
+two-port wrapper must never see a read and a write of one address in one
+cycle. Bound checkers assert both. The contents are not reset.
