@@ -1,4 +1,4 @@
-# Olivares-LPM build, lint and test targets
+# Olivares-LPM and Olivares-RPL build, lint and test targets
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
@@ -13,34 +13,54 @@ FILE_LIST_no_l0s = rtl/olv_lpm_no_l0s.f
 FILE_LIST_no_x2 = rtl/olv_lpm_no_x2.f
 FILE_LIST_no_res = rtl/olv_lpm_no_res.f
 
-# A unit named by TOP is checked alone in the default build, because the
-# build parameters belong to the top olv_lpm.
+# Olivares-RPL: the shipped build and three test builds
+RPL_BUILDS = rpl rpl_vc1 rpl_vc4 rpl_small
+FILE_LIST_rpl = rtl/olv_rpl.f
+FILE_LIST_rpl_vc1 = rtl/olv_rpl_vc1.f
+FILE_LIST_rpl_vc4 = rtl/olv_rpl_vc4.f
+FILE_LIST_rpl_small = rtl/olv_rpl_small.f
+
+BLOCK_TOP = $(if $(filter rpl%,$(1)),olv_rpl,olv_lpm)
+LINT_WAIVERS = $(if $(filter rpl%,$(1)),rtl/olv_rpl_lint.vlt,rtl/olv_lpm_lint.vlt)
+
+# A unit named by TOP is checked alone in its block's default build,
+# because the build parameters belong to the block's top.
 ifeq ($(TOP),olv_lpm)
-CHECK_BUILDS = $(BUILDS)
+CHECK_BUILDS = $(BUILDS) $(RPL_BUILDS)
+CHECK_TOP = $(call BLOCK_TOP,$(1))
+else ifneq ($(filter olv_rpl%,$(TOP)),)
+CHECK_BUILDS = rpl
+CHECK_TOP = $(TOP)
 else
 CHECK_BUILDS = default
+CHECK_TOP = $(TOP)
 endif
 
-LINT_WAIVERS = rtl/olv_lpm_lint.vlt
+# the shipped builds that synthesis reads in the elaboration check
+ELAB_BUILDS = $(filter-out rpl_vc1 rpl_vc4 rpl_small,$(CHECK_BUILDS))
 
 .PHONY: all lint elab test coverage synth model mutants formal clean
-.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: $(addprefix lint-,$(BUILDS) $(RPL_BUILDS)) $(addprefix elab-,$(BUILDS) $(RPL_BUILDS))
 
 all: lint elab test
 
-# lint: Verilator and slang on every shipped build
+# lint: Verilator and slang on every shipped build and the Olivares-RPL
+# test builds
 lint: $(addprefix lint-,$(CHECK_BUILDS))
 
-$(addprefix lint-,$(BUILDS)): lint-%:
-	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(FILE_LIST_$*) --top-module $(TOP)
-	slang --quiet -Werror -f $(FILE_LIST_$*) --top $(TOP)
+$(addprefix lint-,$(BUILDS) $(RPL_BUILDS)): lint-%:
+	verilator --lint-only -Wall $(call LINT_WAIVERS,$*) -f $(FILE_LIST_$*) --top-module $(call CHECK_TOP,$*)
+	slang --quiet -Werror -f $(FILE_LIST_$*) --top $(call CHECK_TOP,$*)
 
-# elab: synthesis reads each build and refuses latches, loops, undriven and
-# multiply driven nets
-elab: $(addprefix elab-,$(CHECK_BUILDS))
+# elab: synthesis reads each shipped build and refuses latches, loops,
+# undriven and multiply driven nets
+elab: $(addprefix elab-,$(ELAB_BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
-	$(ELAB_CHECK) --top $(TOP) -f $(FILE_LIST_$*)
+	$(ELAB_CHECK) --top $(call CHECK_TOP,$*) -f $(FILE_LIST_$*)
+
+elab-rpl:
+	$(ELAB_CHECK_RPL) --top $(call CHECK_TOP,rpl) -f $(FILE_LIST_rpl)
 
 # test: every run of dv/tests.list and dv/unit/*/tests.list, on the simulator
 # or with SIM=verilator on Verilator (ONLY=REGEX keeps the runs whose name

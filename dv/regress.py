@@ -16,15 +16,26 @@ from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 
-# top parameters of each shipped build
+# top parameters of each build: the four shipped Olivares-LPM builds, and
+# the shipped Olivares-RPL build with its three test builds
 BUILDS = {
     "default": {"HAS_L0S": 1, "HAS_X2": 1, "HAS_RESIDENCY": 1},
     "no_l0s": {"HAS_L0S": 0, "HAS_X2": 1, "HAS_RESIDENCY": 1},
     "no_x2": {"HAS_L0S": 1, "HAS_X2": 0, "HAS_RESIDENCY": 1},
     "no_residency": {"HAS_L0S": 1, "HAS_X2": 1, "HAS_RESIDENCY": 0},
+    "rpl": {"NUM_VC": 2, "REPLAY_DEPTH": 128, "RX_DEPTH": 128},
+    "rpl_vc1": {"NUM_VC": 1, "REPLAY_DEPTH": 128, "RX_DEPTH": 128},
+    "rpl_vc4": {"NUM_VC": 4, "REPLAY_DEPTH": 128, "RX_DEPTH": 128},
+    "rpl_small": {"NUM_VC": 2, "REPLAY_DEPTH": 32, "RX_DEPTH": 32},
 }
 
-PAIR_TOP = "olv_lpm_pair_tb"
+# pair testbench top and design top of each block
+PAIR_TOPS = {"lpm": "olv_lpm_pair_tb", "rpl": "olv_rpl_pair_tb"}
+DESIGN_TOPS = {"lpm": "olv_lpm", "rpl": "olv_rpl"}
+
+
+def block_of(build):
+    return "rpl" if build.startswith("rpl") else "lpm"
 TARGET = 90.0
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage_exclusions.txt")
 VERILATOR_ARGS = [
@@ -38,8 +49,9 @@ VERILATOR_ARGS = [
 
 
 class Run:
-    """One line of a test list: module, top, LANE_W, build, seed, and an
-    optional 'known' for a failure listed as a known issue."""
+    """One line of a test list: module, top, LANE_W ('-' for Olivares-RPL),
+    build, seed, and an optional 'known' for a failure listed as a known
+    issue."""
 
     def __init__(self, path, number, fields, bench_dir):
         where = "%s:%d" % (os.path.relpath(path, ROOT), number)
@@ -47,7 +59,7 @@ class Run:
             raise ValueError("%s: expected MODULE TOP LANE_W BUILD SEED [known]" % where)
         self.module, self.top, lane_w, self.build, seed = fields[:5]
         self.known = len(fields) == 6
-        self.lane_w = int(lane_w)
+        self.lane_w = None if lane_w == "-" else int(lane_w)
         self.seed = int(seed)
         self.bench_dir = bench_dir
         builds = self.build.split("/")
@@ -57,10 +69,19 @@ class Run:
             if name not in BUILDS:
                 raise ValueError("%s: unknown build %s" % (where, name))
         self.build_a, self.build_b = builds
+        self.block = block_of(self.build_a)
+        if block_of(self.build_b) != self.block or (self.block == "rpl") != (self.lane_w is None):
+            raise ValueError("%s: an Olivares-RPL build takes LANE_W '-', an Olivares-LPM build a number" % where)
 
     @property
     def name(self):
+        if self.lane_w is None:
+            return "%s_%s_s%d" % (self.module, self.build, self.seed)
         return "%s_%s_w%d_s%d" % (self.module, self.build.replace("/", "-"), self.lane_w, self.seed)
+
+    @property
+    def pair(self):
+        return self.top in PAIR_TOPS.values()
 
 
 def read_lists():
@@ -91,10 +112,10 @@ def benches_without_list():
     return missing
 
 
-def design_files():
-    """The RTL of the default file list, as absolute paths."""
+def design_files(block="lpm"):
+    """The RTL of the block's default file list, as absolute paths."""
     files = []
-    with open(os.path.join(ROOT, "rtl", "olv_lpm.f")) as handle:
+    with open(os.path.join(ROOT, "rtl", "olv_%s.f" % block)) as handle:
         for line in handle:
             line = line.strip()
             if line and not line.startswith(("//", "+", "-")):
@@ -116,20 +137,24 @@ def top_parameters(top, files):
 def run_setup(run, out_dir):
     """Writes the run's file list and environment into its folder."""
     bench_files = []
-    if run.top == PAIR_TOP:
-        bench_files.append(os.path.join(ROOT, "dv", "tb", PAIR_TOP + ".sv"))
+    if run.pair:
+        bench_files.append(os.path.join(ROOT, "dv", "tb", run.top + ".sv"))
     if run.bench_dir:
         for pattern in ("*.sv", "*.v"):
             bench_files += sorted(glob.glob(os.path.join(run.bench_dir, pattern)))
-    checkers = sorted(glob.glob(os.path.join(ROOT, "dv", "checkers", "*.sv")))
-    files = design_files() + bench_files + checkers
+    # each block's checkers bind to its own modules only
+    checkers = sorted(glob.glob(os.path.join(ROOT, "dv", "checkers", "olv_%s_*.sv" % run.block)))
+    files = design_files(run.block) + bench_files + checkers
 
-    wanted = {"LANE_W": run.lane_w}
-    if run.top == PAIR_TOP:
+    wanted = {} if run.lane_w is None else {"LANE_W": run.lane_w}
+    if run.pair and run.block == "lpm":
         for prefix, build in (("A_", run.build_a), ("B_", run.build_b)):
             for key, value in BUILDS[build].items():
                 wanted[prefix + key] = value
-        random_module = "olv_lpm"
+        random_module = DESIGN_TOPS[run.block]
+    elif run.pair:
+        wanted.update(BUILDS[run.build_a])
+        random_module = DESIGN_TOPS[run.block]
     else:
         wanted.update(BUILDS[run.build_a])
         random_module = run.top
@@ -153,7 +178,7 @@ def run_setup(run, out_dir):
         "OLV_TOP": run.top,
         "OLV_MODULE": run.module,
         "OLV_SEED": str(run.seed),
-        "OLV_LANE_W": str(run.lane_w),
+        "OLV_LANE_W": "-" if run.lane_w is None else str(run.lane_w),
         "OLV_BUILD": run.build,
         "OLV_RANDOM_MODULE": random_module,
         "OLV_PYTHONPATH": os.pathsep.join(python_path),
@@ -187,7 +212,7 @@ def verilator_build(run, run_dir, out_dir, args, jobs):
     command = ["verilator"] + VERILATOR_ARGS + ["--top-module", run.top, "-Mdir", build_dir]
     # A unit bench may set a register inside its unit. The pair testbench
     # reaches only its ports, and opening all of it slows the build.
-    command += ["--public-depth", "1"] if run.top == PAIR_TOP else ["--public-flat-rw"]
+    command += ["--public-depth", "1"] if run.pair else ["--public-flat-rw"]
     if args.coverage:
         command += ["--coverage-line", "--coverage-user"]
     if args.waves:
@@ -356,7 +381,7 @@ def coverage_points(merged):
 def sva_covers():
     """Every labelled 'cover property' of the checkers, as (file, line, label)."""
     found = []
-    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "checkers", "*.sv"))):
+    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "checkers", "olv_lpm_*.sv"))):
         with open(path) as handle:
             text = re.sub(r"//[^\n]*", "", handle.read())
         for match in re.finditer(r"(?:(\w+)\s*:\s*)?\b(cover)\s+property\b", text):
@@ -370,8 +395,12 @@ def python_covers():
     pattern): a formatted name matches any text in place of its fields."""
     found = []
     call = re.compile(r"\bbench\.cover\(\s*(['\"])(.*?)\1")
-    paths = glob.glob(os.path.join(ROOT, "dv", "env", "*.py")) + glob.glob(os.path.join(ROOT, "dv", "tests", "*.py"))
-    for path in sorted(paths + glob.glob(os.path.join(ROOT, "dv", "unit", "*", "*.py"))):
+    paths = glob.glob(os.path.join(ROOT, "dv", "env", "olv_*.py")) + glob.glob(os.path.join(ROOT, "dv", "tests", "*.py"))
+    paths += glob.glob(os.path.join(ROOT, "dv", "unit", "*", "*.py"))
+    # Olivares-RPL's cover points join the coverage target with the block
+    paths = [path for path in paths if not re.search(r"(^|_)rpl_", os.path.basename(path))
+             and not os.path.basename(os.path.dirname(path)).startswith("rpl_")]
+    for path in sorted(paths):
         with open(path) as handle:
             for number, line in enumerate(handle, 1):
                 for match in call.finditer(line):
@@ -502,6 +531,9 @@ def main():
         parser.error("the simulator needs --command, and coverage and waves need --sim verilator")
 
     runs = [run for run in read_lists() if re.search(args.only, run.name)]
+    if args.coverage:
+        # Olivares-RPL joins the coverage target when it is complete
+        runs = [run for run in runs if run.block == "lpm"]
     out_dir = os.path.abspath(args.out)
     os.makedirs(out_dir, exist_ok=True)
     started = time.time()
@@ -518,7 +550,7 @@ def main():
             for run, run_dir in zip(runs, run_dirs):
                 with open(os.path.join(run_dir, "sources.f")) as handle:
                     keys.append(run.top + handle.read())
-            order = sorted(range(len(runs)), key=lambda index: (runs[index].top != PAIR_TOP, -runs[index].lane_w))
+            order = sorted(range(len(runs)), key=lambda index: (not runs[index].pair, -(runs[index].lane_w or 0)))
             builds = {}
             for index in order:
                 if keys[index] not in builds:

@@ -69,6 +69,8 @@ def plant(row, tree):
 def test_pattern(row):
     """Run names of the row's test, for the test target's ONLY filter."""
     test = row["test"]
+    if test.startswith("unit:rpl_"):
+        return "^test_olv_%s_" % test[len("unit:") :]
     if test.startswith("unit:"):
         return "^test_olv_lpm_%s_" % test[len("unit:") :]
     return "^%s_" % test
