@@ -190,7 +190,8 @@ VC, VC *v* at bit *v*.
    * - ``s_apb_pslverr``
      - out
      - 1
-     - High with ``pready`` for an address that holds no register.
+     - High with ``pready`` for an address that holds no register. A write
+       to a read-only register is ignored without an error.
    * - ``irq``
      - out
      - 1
@@ -325,12 +326,13 @@ is sent, every received flit is discarded without a count, ``s_tx_ready``,
 ``tx_credit`` and ``m_rx_valid`` are low, and ``ll_quiesce_ack`` follows
 ``ll_quiesce_req``.
 
-Setting ``ENABLE`` moves the layer to INIT, provided the ``CREDIT``
-registers of the VCs below ``NUM_VC`` add up to ``RX_DEPTH`` or less. The
-layer takes its receive region sizes from those registers at that moment,
+The layer leaves DISABLED for INIT while ``ENABLE`` is set and the
+``CREDIT`` registers of the VCs below ``NUM_VC`` add up to ``RX_DEPTH`` or
+less. It takes its receive region sizes from those registers at that moment,
 and keeps them until it is next DISABLED. With a larger sum the layer stays
-DISABLED, ``STATUS.SPLIT_ERROR`` reads 1 and ``IRQ_STATUS`` bit 6 is set in
-the cycle ``ENABLE`` is written to 1. Clearing ``ENABLE`` takes the layer to
+DISABLED and ``STATUS.SPLIT_ERROR`` reads 1, and every write of
+``CTRL.ENABLE`` to 1 with such a sum sets ``IRQ_STATUS`` bit 6. A write that
+brings the sum within ``RX_DEPTH`` while ``ENABLE`` is set starts the layer. Clearing ``ENABLE`` takes the layer to
 DISABLED from any state and flushes it (see Flush).
 
 Receive regions
@@ -737,7 +739,9 @@ Values in parentheses are reset values.
      - RO
      - 1:0 layer state, 2 peer INIT seen, 3 retraining requested and the
        acknowledgement not yet advanced, 4 replay run under way, 5
-       ``SPLIT_ERROR``
+       ``SPLIT_ERROR``: ``ENABLE`` is set, the ``CREDIT`` registers of the
+       VCs below ``NUM_VC`` add up to more than ``RX_DEPTH`` and the layer is
+       DISABLED
    * - 0x014
      - ``IRQ_STATUS``
      - W1C
@@ -834,7 +838,7 @@ header that carries it. When a write-1-to-clear of an ``IRQ_STATUS`` bit
 meets a new event for that bit in one cycle, the event wins. When a write to
 a counter meets an increment in one cycle, the counter reads 1 afterwards. A
 write to a timer value takes effect at once. A write to ``CREDIT`` registers
-takes effect at the next enable.
+takes effect when the layer next leaves DISABLED.
 
 Reset
 -----
