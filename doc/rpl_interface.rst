@@ -573,12 +573,16 @@ them. Flits acknowledged while the run goes on are skipped. A run starts on:
   sent, every unacknowledged flit is replayed and ``CNT_REPLAY_TIMER``
   counts one. The timer counts while ``ll_link_up`` is high, flits are
   unacknowledged and no run is under way, and restarts when the oldest
-  unacknowledged number changes or a run ends.
+  unacknowledged number changes or a run ends. It expires in the cycle in
+  which it counts its ``REPLAY_TIMEOUT``\ th cycle (a value of 0 acts as
+  1).
 - ``ll_link_up`` rising after it fell while ``ll_quiesce_req`` was low (a
   fault training, which can lose flits in flight): every unacknowledged flit
   is replayed.
 
-``CNT_REPLAY`` counts every run started.
+``CNT_REPLAY`` counts every run started, and a NAK that merges into a run
+under way counts as a run started. A cause that names no unacknowledged
+flit starts no run and counts nothing.
 
 Where a run starts while another is under way, the two merge: the run
 continues from the earlier of the two start points and ends at the later of
@@ -662,6 +666,9 @@ Where requests meet
    * - A received ``ACK`` passes the next flit of a replay run
      - The run skips to the oldest unacknowledged flit. A flit already on
        ``m_flit_data`` is still sent.
+   * - A replayed flit is read from the buffer in the cycle its
+       acknowledgement arrives
+     - It is skipped. A flit already read is still sent.
    * - A payload is taken in the cycle of a flush
      - It is lost with the flush and reported by it. A payload presented
        later waits until the layer is RUNNING again.
