@@ -283,7 +283,8 @@ by module and case.
      - low
      - The bound after the commit point is 2 × ``L1_HS_TIMEOUT`` + 16. The
        block is unchanged.
-     - None that reaches the two-timeout case. ``test_l1``
-       (retrain_in_l1_entry) and the formal proof power_lanes (task
-       committed, timeouts of 1 to 4) check the tighter figure in the
+     - ``test_l1_bound`` (answerer_wake_after_both_timeouts, by a flit,
+       ``CMD.WAKE`` and ``ll_retrain_req``) reaches the two-timeout case.
+       ``test_l1`` (retrain_in_l1_entry) and the formal proof power_lanes
+       (task committed, timeouts of 1 or 2) check the tighter figure in the
        usual case.

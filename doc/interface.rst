@@ -1249,7 +1249,10 @@ end can take almost ``L1_HS_TIMEOUT`` to receive the requester's EIDLE and
 then up to ``L1_HS_TIMEOUT`` more to reach L1, for example when a lane is
 slow to report P1. When the requester's EIDLE arrives after about 2 *L*
 and every lane reports P1 in time, the request acts within
-``L1_HS_TIMEOUT`` + 16, and the testbench checks that tighter figure.
+``L1_HS_TIMEOUT`` + 16. Values that meet the relations above do not rule
+out the longer case. With ``L1_HS_TIMEOUT`` at the smallest value they
+allow, the requester's EIDLE takes a good part of the first wait, and a
+lane of the answering end that reports P1 late adds the whole second one.
 
 Every training then ends in L0 or LINK_DOWN within *T*\ :sub:`train`.
 
@@ -1412,9 +1415,13 @@ Builds
 Model-checked cases
 -------------------
 
-The width, L1 and training handshakes are model-checked with two ports,
-one or two blocks in flight per direction, and lost and crossed blocks
-(``make model``). Each model states at its top what it leaves out. To keep
+The width, L1 and training handshakes are model-checked with two ports and
+lost and crossed blocks (``make model``). The width and training models hold
+up to two blocks in flight per direction. The L1 model holds three, because
+it carries the lanes' entry to and exit from electrical idle in order with
+the blocks. An EIDLE, the idle after it and the end of that idle can then be
+in flight together, as when a requester trains during its guard. Each model
+states at its top what it leaves out. To keep
 its run short, the L1 model gives one retraining request to the port with
 ``TIE_BREAK`` 0 only, in L1_ENTRY or L1 and in place of that port's
 software wake. Retraining requested in L0 is checked in the width model.

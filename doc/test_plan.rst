@@ -249,6 +249,24 @@ Tests
        cycles too. Both ends must be in L0 within the training bound of
        their own entry, with ``CNT_RETRAIN`` one higher at each port and
        every flit of the bursts before and after delivered.
+   * - ``test_l1_bound``
+     - ``answerer_wake_after_both_timeouts``
+     - Port A requests L1 and port B answers, with ``L1_HS_TIMEOUT`` at the
+       smallest value that the specification's relations allow for the
+       bench (46 cycles with *L* of 6 and a quiesce time of 2). B's transmit
+       lanes report P1 only after its wait from its own EIDLE has expired.
+       A flit, a ``CMD.WAKE`` write or a pulse on ``ll_retrain_req`` reaches
+       B two cycles after its L1ACK is on the lanes. B must send its EIDLE
+       after the wake, enter TRAINING no earlier than ``L1_HS_TIMEOUT``
+       after that EIDLE, so that the wake waited for both timeouts, and
+       within 2 × ``L1_HS_TIMEOUT`` + 16 cycles of the wake. It must not
+       reach L1. The entry is seen on ``irq`` as in ``retrain_in_l1_entry``.
+       ``make test`` measured 63 cycles for the flit and 64 for the other
+       two, against the bound of 108 and past the 62 of one timeout. Both
+       ends must then be in L0 with ``CNT_RETRAIN`` one higher and every
+       flit delivered. The runs are marked known while the power checker's
+       committed bound asserts ``L1_HS_TIMEOUT`` + 16, which this case
+       exceeds.
    * - ``test_l1_reset``
      - ``reset_while_peer_in_l1``
      - A reset of port A or B while the other is in L1. The other stays in
@@ -269,6 +287,14 @@ Tests
      - L0s entry at x8 and x4 with ``STATUS`` showing L0s at the
        transmitter and the follower at the receiver, and the exit latency
        against its target with ``FTS_COUNT`` FTS slots sent.
+   * -
+     - ``l0s_across_width_changes``
+     - Six width changes under traffic at either end, each followed by an
+       L0s entry and exit of the port that changed, with the exit latency
+       against its target at every width reached, x2 included. Nothing
+       may train, and a build without L0s must not enter it. At ``LANE_W`` 320 with seed 3 this is also the run that
+       ``make pnr`` repeats on the synthesized netlist, where every output
+       of both ports must agree with the RTL run in every cycle.
    * -
      - ``p0_never_acknowledged_on_exit``, ``flit_in_idle_expiry_cycle``,
        ``l1_and_l0s_expire_together``

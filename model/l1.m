@@ -18,6 +18,7 @@
 -- wake. Retraining requested in L0 is in the width model.
 
 const
+  -- entries in flight per direction, blocks and electrical-idle changes alike
   CAP: 3;
   DROPS: 1;
   RETRAINS: 1;
@@ -526,12 +527,12 @@ ruleset p: port_t do
       end;
 
     case L1ACK:
-      -- a wake in the commit cycle is still a withdrawal
+      -- a flit or a wake in the commit cycle is still a withdrawal
       if link[p] = ENTRY & phase[p] = REQ_SENT then
-        if wake[p] then
+        if wake[p] | flit[p] then
           back_to_l0(p);
         else
-          assert quiesce_ack[p] | flit[p] "commit without quiesce";
+          assert quiesce_ack[p] & !flit[p] "commit with the acknowledgement down";
           phase[p] := COMMIT;
         end;
       end;
