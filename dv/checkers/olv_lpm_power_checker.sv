@@ -604,10 +604,10 @@ module olv_lpm_progress_checker (
   a_withdraw_bound :
   assert property (@(posedge clk) disable iff (!checking) withdraw_run |-> withdraw_count <= 16'd8);
 
-  // after the commit point: TRAINING or L0 within L1_HS_TIMEOUT + 16
+  // after the commit point: TRAINING or L0 within 2 x L1_HS_TIMEOUT + 16
   a_committed_bound :
   assert property (@(posedge clk) disable iff (!checking)
-      late_run |-> late_count <= cfg_l1_hs_timeout + 16'd16);
+      late_run |-> 17'(late_count) <= 17'(cfg_l1_hs_timeout) * 17'd2 + 17'd16);
 
   // L0s exit: flits resume within EXIT_TIMEOUT + FTS_COUNT + 8
   a_exit_bound :

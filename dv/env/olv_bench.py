@@ -83,6 +83,49 @@ class BenchTimeouts:
         return (self.retry_count + 1) * per_request + self.resp_timeout
 
 
+# every output of a port, in the order of the output dump
+OUTPUT_NAMES = (
+    "s_tx_ready",
+    "m_rx_valid",
+    "m_rx_data",
+    "ll_quiesce_req",
+    "ll_link_up",
+    "ll_rx_drop",
+    "irq",
+    "phy_tx_data",
+    "phy_tx_ctrl",
+    "phy_tx_eidle",
+    "phy_tx_pstate_req",
+    "phy_rx_pstate_req",
+    "s_apb_prdata",
+    "s_apb_pready",
+    "s_apb_pslverr",
+)
+
+
+class OutputDump:
+    """One line per cycle with every output of both ports, sampled where the bench samples them.
+
+    Two runs of one test and seed on different views of the design give
+    the same file only if every output agrees in every cycle.
+    """
+
+    def __init__(self, dut, path):
+        self.handles = [getattr(dut, prefix + name) for prefix in ("a_", "b_") for name in OUTPUT_NAMES]
+        self.handle = open(path, "w", buffering=1)
+        self.handle.write("cycle " + " ".join(prefix + name for prefix in ("a_", "b_") for name in OUTPUT_NAMES) + "\n")
+
+    def write(self, cycle):
+        fields = [str(cycle)]
+        for handle in self.handles:
+            value = handle.value
+            if value.is_resolvable and len(value) > 1:
+                fields.append("%x" % value.to_unsigned())
+            else:
+                fields.append(str(value))
+        self.handle.write(" ".join(fields) + "\n")
+
+
 class PortSignals:
     """Handles of one port's signals in the pair wrapper."""
 
@@ -236,6 +279,9 @@ class Bench:
         self.covered = {}
         # debug trace of control blocks, lock, link changes and flits
         self.trace = bool(os.environ.get("OLV_TRACE"))
+        self.output_dump = None
+        if os.environ.get("OLV_OUTPUT_DUMP"):
+            self.output_dump = OutputDump(dut, os.environ["OLV_OUTPUT_DUMP"])
 
         self.a = Port(self, "A", "a_")
         self.b = Port(self, "B", "b_")
@@ -433,6 +479,8 @@ class Bench:
             for port in self.ports:
                 self._drive_port(port)
             await read_only
+            if self.output_dump is not None:
+                self.output_dump.write(self.cycle)
             try:
                 for port in self.ports:
                     self._sample_port(port)

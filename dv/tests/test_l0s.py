@@ -15,6 +15,8 @@ from olv_const import (
     REG_L0S_IDLE,
     REG_L1_IDLE,
     TXS_L0S,
+    WIDTH_NAME,
+    WIDTH_X2,
     WIDTH_X4,
     WIDTH_X8,
 )
@@ -108,6 +110,62 @@ async def l0s_exit_latency(dut, width):
         count = await bench.read(port, REG_CNT_RETRAIN)
         if count != retrains[port.name]:
             raise CheckError("port %s trained again during L0s exits" % port.name)
+    await settle_and_compare(bench, model, 100, FULL)
+
+
+@cocotb.test()
+async def l0s_across_width_changes(dut):
+    """Width changes under traffic, each followed by an L0s entry and exit of the port that changed.
+
+    The exit latency is checked at every width the seed reaches, x2
+    included. At full lane width this is also the run that the gate-level
+    comparison repeats on the netlist.
+    """
+    bench, model = await make_pair(dut, variant=7)
+    await bring_up(bench, model, l0s=True)
+    widths = [WIDTH_X8, WIDTH_X4]
+    if all(build.has_x2 for build in bench.builds):
+        widths.append(WIDTH_X2)
+    limit = bench.phy_config.p0s_exit_latency + bench.timeouts.fts_count + L0S_EXIT_MARGIN
+    retrains = {port.name: await bench.read(port, REG_CNT_RETRAIN) for port in bench.ports}
+    exits = {}
+    for step in range(6):
+        # width change under traffic
+        port = bench.rng.choice(bench.ports)
+        old = model.ports[port.name].tx_width
+        target = bench.rng.choice([width for width in widths if width != old])
+        for each in bench.ports:
+            each.source.set_rate(bench.rng.choice((0.5, 1.0)))
+        await bench.cycles(bench.rng.randint(10, 60))
+        await bench.set_target(port, target)
+        model.width_change(port.name, target)
+        bench.log.info("step %d: port %s %s -> %s", step, port.name, WIDTH_NAME[old], WIDTH_NAME[target])
+        await settle_and_compare(bench, model, negotiation_bound(bench), FULL, hold=0)
+
+        # idle until the transmitter is in L0s, then a flit wakes it
+        for each in bench.ports:
+            each.source.set_rate(1.0, limit=each.source.taken_total + bench.rng.randint(5, 40))
+        await bench.wait_until(lambda: all(burst_done(each) for each in bench.ports), 2000, "burst sent")
+        if not l0s_possible(bench, port):
+            await bench.cycles(entry_bound(bench) + 50)
+            if port.tx_power.mask_in(PS_P0S) or port.tx_counts.get(BT_EIDLE, 0):
+                raise CheckError("port %s entered L0s where it can't" % port.name)
+            continue
+        await bench.wait_until(lambda: in_l0s(bench, model, port), entry_bound(bench), "port %s in L0s" % port.name)
+        await bench.cycles(bench.rng.randint(0, 40))
+        latency = await measure_exit(bench, port)
+        exits.setdefault(WIDTH_NAME[target], []).append(latency)
+        bench.log.info("port %s L0s exit at %s: %d cycles, limit %d", port.name, WIDTH_NAME[target], latency, limit)
+        if latency > limit:
+            raise CheckError("port %s: L0s exit at %s took %d cycles, limit %d"
+                             % (port.name, WIDTH_NAME[target], latency, limit))
+    bench.log.info("L0s exits by width: %s", exits)
+    await bench.drain()
+    bench.final_checks()
+    await bench.check_drop_counters()
+    for port in bench.ports:
+        if await bench.read(port, REG_CNT_RETRAIN) != retrains[port.name]:
+            raise CheckError("port %s trained again during the width changes and L0s exits" % port.name)
     await settle_and_compare(bench, model, 100, FULL)
 
 
