@@ -12,3 +12,19 @@ EQUIVALENCE = bash tools/equivalence.sh
 
 # gate-level runs on Poppy with the ASAP7 cell models
 GATE_SIM = bash tools/gate_sim.sh
+
+# RTL against the synthesized netlist on Poppy, every output of both ports in
+# every cycle of one full-width pair test with width changes and L0s
+GATE_COMPARE = bash tools/gate_compare.sh
+COMPARE_TEST = test_l0s l0s_across_width_changes 3
+
+# This file is included ahead of the Makefile's own rules, and a rule here
+# would become the default goal, so the goal from before is put back.
+pnr_default_goal := $(.DEFAULT_GOAL)
+
+.PHONY: pnr-compare
+
+pnr-compare: pnr-synth
+	$(GATE_COMPARE) $(PNR_NETLIST) $(PNR_DIR)/compare $(COMPARE_TEST)
+
+.DEFAULT_GOAL := $(pnr_default_goal)
