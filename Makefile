@@ -98,7 +98,7 @@ GATE_TEST = test_width 'upshift_lock_and_skew/start=2$$' 4
 .PHONY: pnr pnr-synth pnr-layout pnr-signoff pnr-equivalence pnr-gate pnr-xstart
 
 pnr:
-	$(MAKE) --no-print-directory -k pnr-signoff pnr-equivalence pnr-gate pnr-xstart
+	$(MAKE) --no-print-directory -k pnr-signoff pnr-equivalence pnr-gate pnr-compare pnr-xstart
 
 pnr-synth:
 	rm -rf $(PNR_DIR)
