@@ -85,6 +85,23 @@ synth:
 		> $(SYNTH_DIR)/synth.log 2>&1 || (tail -20 $(SYNTH_DIR)/synth.log; exit 1)
 	$(SYNTH_REPORT) $(SYNTH_DIR)
 
+# synth-rpl: the Olivares-RPL default build for ASAP7 at 3,125 ps, slow
+# corner, with its RAMs as macros; synth-rpl-tx and synth-rpl-rx take the
+# transmit and receive paths alone
+SYNTH_RPL_TOP_rpl = olv_rpl
+SYNTH_RPL_TOP_rpl_tx = olv_rpl_tx
+SYNTH_RPL_TOP_rpl_rx = olv_rpl_rx_path
+
+.PHONY: synth-rpl synth-rpl-tx synth-rpl-rx
+
+synth-rpl synth-rpl-tx synth-rpl-rx: synth-%:
+	rm -rf $(BUILD)/synth_$(subst -,_,$*)
+	mkdir -p $(BUILD)/synth_$(subst -,_,$*)
+	$(SYNTH_RPL) $(FILE_LIST_rpl) syn/olv_rpl.sdc $(BUILD)/synth_$(subst -,_,$*) $(SYNTH_THREADS) \
+		$(SYNTH_RPL_TOP_$(subst -,_,$*)) $(SYNTH_LIBS) $(SYNTH_RPL_MACRO_LIBS) \
+		> $(BUILD)/synth_$(subst -,_,$*)/synth.log 2>&1 || (tail -20 $(BUILD)/synth_$(subst -,_,$*)/synth.log; exit 1)
+	$(SYNTH_RPL_REPORT) $(BUILD)/synth_$(subst -,_,$*) $(SYNTH_RPL_TOP_$(subst -,_,$*))
+
 # pnr: the default build through synthesis and layout at both corners, then
 # the sign-off summary, equivalence of the routed netlist with the RTL, one
 # pair test on the synthesized netlist, and the reset check from an unknown
