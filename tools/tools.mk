@@ -21,3 +21,6 @@ SYNTH = gatesyn tools/synth.tcl
 SYNTH_REPORT = python3 tools/synth_report.py
 
 include tools/pnr.mk
+
+# Olivares-RPL synthesis
+include tools/synth_rpl.mk
