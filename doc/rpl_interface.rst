@@ -218,14 +218,24 @@ payload presented for a VC without credit, or for a VC number of
 On the receive side a payload transfers in a cycle where ``m_rx_valid`` and
 ``m_rx_ready`` of VC ``m_rx_vc`` are both high. Each VC's ``m_rx_ready`` must
 not depend on ``m_rx_valid`` or on the VC presented. A payload that does not
-transfer stays presented, unchanged, except in one case: when the presented
-VC's ready is low and another VC has a payload waiting at its head with its
-ready high, that payload replaces the presented one in the next cycle. The
-replaced payload is not lost. It is presented again later, and it is still
-the first of its VC to transfer. A VC whose consumer stalls therefore never
-blocks another VC, and the layer never switches to a VC that can't take its
-payload. Among several VCs that could be presented, the layer takes them in
-turn (round robin from the VC after the last one that transferred).
+transfer stays presented, unchanged, except in one case: when the payload
+has been presented for at least 8 cycles, its VC's ready is low, and another
+VC has a payload waiting at its head with its ready high, that payload
+replaces the presented one in the next cycle. The replaced payload is not
+lost. It is presented again later, and it is still the first of its VC to
+transfer. A VC whose consumer stalls therefore holds up the others for at
+most 8 cycles at a time, and the layer never switches to a VC that can't
+take its payload. Among several VCs that could be presented, the layer takes
+them in turn (round robin from the VC after the last one that transferred),
+preferring those whose ready is high. A payload presents for 8 cycles before
+it can be replaced because the new payload appears a cycle after the switch
+is decided: with immediate switching, two consumers whose readys alternate
+out of phase would make the layer swap payloads for ever with no transfer.
+A VC with a payload waiting whose ready is high at least once in every 8
+consecutive cycles transfers within 10 × ``NUM_VC`` cycles.
+
+A flush (see Flush) is the other exception: ``m_rx_valid`` falls with the
+payload untransferred.
 
 ``s_flit_ready`` is high in every cycle from the second cycle after reset
 ends. The layer never stalls the LPM's receive port.
@@ -346,9 +356,12 @@ never has a credit for it.
 Initialisation
 ~~~~~~~~~~~~~~
 
-In INIT the layer sends an INIT flit while ``ll_link_up`` is high, first as
-soon as it can and then every ``INIT_INTERVAL`` cycles, counted from the
-cycle the previous INIT was taken by the LPM. An INIT carries the local
+In INIT the layer presents an INIT flit at once and then every
+``INIT_INTERVAL`` cycles, counted from the cycle the previous INIT entered
+the output register. It does so whether or not ``ll_link_up`` is high: the
+LPM takes the flit when its link is in L0, and a flit presented while the
+link is in L1 wakes it, so a layer enabled while its link sleeps brings the
+link up. An INIT carries the local
 region sizes and ``SEEN`` set once the layer has received an INIT of the
 peer since it entered INIT.
 
@@ -360,6 +373,15 @@ A layer in INIT handles received flits as follows:
   RUNNING and handles the flit as a running layer does, in the same cycle.
 - An ACK or DATA flit before any peer INIT has been seen: discarded, with no
   count.
+
+The layer never goes RUNNING while one of its own INITs is still in the
+output register. A cause for going RUNNING that arrives then is kept, and
+the layer goes RUNNING in the cycle after the INIT has been taken. ACK and
+DATA flits that arrive meanwhile are discarded without a count, and the
+peer's replay recovers them. A kept cause is dropped when ``ll_link_up``
+falls. Without this rule, an INIT with ``SEEN`` held in the output register
+across a reset of the peer's port would reach the reset peer after the link
+returns, and the peer would go RUNNING on a stale INIT.
 
 On going RUNNING the layer starts at sequence number 0 in both directions,
 with a credit count for each VC equal to the peer's region size. It sends one
@@ -392,7 +414,11 @@ taken, as the handshake rules require. The peer discards it, because
 the peer has not yet seen an INIT of this end.
 
 A flush happens on an INIT without ``SEEN`` in RUNNING, and when ``ENABLE``
-is cleared in INIT or RUNNING. A flush from INIT is not reported, since
+is cleared in INIT or RUNNING. A flush says that the payloads handed over
+and not yet acknowledged may or may not have reached the peer's transaction
+layer. It does not list them. A replayed flit read from the buffer in the
+cycle of the flush is discarded, and a flit already in the output register
+is sent. A flush from INIT is not reported, since
 nothing was delivered or accepted in that state. A payload that the
 transaction layer handed over before a flush and that did not reach the
 peer's transaction layer is lost, and the flush at either end reports it.
@@ -410,7 +436,9 @@ chosen in this order:
 3. a new DATA flit from the transaction layer,
 4. an ACK flit, when one is due (see Acknowledgements).
 
-Any DATA or ACK flit carries the current common fields (``ACK``, the pending
+Source 3 means a payload taken in that cycle: a payload that waits for a
+credit does not hold back an ACK flit. Any DATA or ACK flit carries the
+current common fields (``ACK``, the pending
 NAK, a credit return and ``REFRESH``), which are sampled when the flit
 enters the output register, so a due ACK is satisfied by whichever of them
 goes first. A replayed DATA flit keeps its sequence number, VC, slot and
@@ -434,10 +462,15 @@ return is accepted only when it lies between the last freed count and the
 used count. Any other return is a protocol error and is ignored. A credit is
 never negative and never above the peer's region size.
 
-Every DATA and ACK flit carries one credit return. The VC is chosen in turn
-among the VCs whose freed count has changed since it was last sent (or that
-the peer asked for with ``REFRESH``), and in turn among all VCs when none
-has changed. The count is the VC's current count of delivered payloads.
+Every DATA and ACK flit carries one credit return, whose count is the VC's
+current count of delivered payloads. Headers take turns in choosing the VC.
+One header takes the next VC in turn among those whose freed count has
+changed since it was last sent (or that the peer asked for with
+``REFRESH``), and the next header takes the next VC in turn among all VCs.
+When no VC has changed, every header takes the next of all VCs. Every VC's
+count therefore goes out at least once in every 2 × ``NUM_VC`` headers, so a
+lost return is repaired by the traffic itself while headers flow, even when
+another VC's returns keep changing.
 
 Credit refresh
 ~~~~~~~~~~~~~~
@@ -545,9 +578,18 @@ ACK flit is due at once) and ``CNT_NAK_TX`` counts one.
 
 The NAK timer starts when a NAK is sent and counts while ``ll_link_up`` is
 high. If the first number that NAK named is still not acknowledged after
-``NAK_TIMEOUT`` cycles, the range [*a*, *n*) is NAKed again (one number if
-*n* equals *a*), ``CNT_NAK_TIMEOUT`` counts one and the timer starts again
-when it is sent.
+``NAK_TIMEOUT`` cycles and *n* is after *a*, the range [*a*, *n*) is NAKed
+again, ``CNT_NAK_TIMEOUT`` counts one and the timer starts again when it is
+sent. When *n* equals *a* nothing is known to be missing (the NAK came from
+a corrupt flit that carried no new sequence number, or the peer had nothing
+to send), so the timer stops and nothing is NAKed again. An idle link then
+falls silent, and a lost tail is still found by the peer's idle-sender ACK
+or its replay timer.
+
+While a NAK is pending and *a* moves past its first number, the first number
+moves up with *a*, so the range always lies in [*a*, *n*) and is at most 256
+long. Here and below, *s* is after *n* when it is 1 to 256 after *n*. Only
+new DATA flits and the ``SEQ`` of ACK flits move *n*.
 
 Replay
 ------
@@ -575,10 +617,11 @@ them. Flits acknowledged while the run goes on are skipped. A run starts on:
   unacknowledged and no run is under way, and restarts when the oldest
   unacknowledged number changes or a run ends. It expires in the cycle in
   which it counts its ``REPLAY_TIMEOUT``\ th cycle (a value of 0 acts as
-  1).
-- ``ll_link_up`` rising after it fell while ``ll_quiesce_req`` was low (a
-  fault training, which can lose flits in flight): every unacknowledged flit
-  is replayed.
+  1). The expiry is decided from the state before the cycle, so a received
+  ``ACK`` in the same cycle only shortens the run, and the expiry is
+  counted even when that ``ACK`` leaves nothing to replay.
+- every rise of ``ll_link_up`` (the end of a training, which can have lost
+  flits in flight): every unacknowledged flit is replayed.
 
 ``CNT_REPLAY`` counts every run started, and a NAK that merges into a run
 under way counts as a run started. A cause that names no unacknowledged
@@ -593,20 +636,24 @@ Retry limit
 ~~~~~~~~~~~
 
 The retry count counts the runs that start at the oldest unacknowledged flit,
-whether from a NAK or from the replay timer, and not the run after
-``ll_link_up`` returns. It clears when the cumulative acknowledgement
-advances, when ``ll_link_up`` rises and when retraining is requested. When
+whether from a NAK (also one that merges into a run under way or takes it
+back to that flit) or from the replay timer, and not the run after
+``ll_link_up`` rises. It clears when the peer's acknowledgement of this
+end's flits advances (the oldest unacknowledged number moves), when
+``ll_link_up`` rises and when retraining is requested. A clear and a count
+in one cycle leave it at zero. When
 it exceeds ``RETRY_LIMIT``, the layer pulses ``ll_retrain_req`` for one
 cycle, counts ``CNT_RETRAIN`` and sets ``IRQ_STATUS`` bit 5. It requests
-retraining at most once until the cumulative acknowledgement next advances,
+retraining at most once until the peer's acknowledgement next advances,
 so a retraining never triggers the next one while the peer can't answer.
 Replay goes on as before.
 
 Quiesce
 -------
 
-``ll_quiesce_ack`` is a register. It is high in the cycle after one in which
-``ll_quiesce_req`` is high and the layer is idle:
+``ll_quiesce_ack`` is high in a cycle where ``s_tx_valid`` is low and the
+layer was idle in the cycle before, with ``ll_quiesce_req`` high in both
+cycles. The layer is idle when:
 
 - no flit is unacknowledged in the replay buffer,
 - every credit that the peer granted has come back (no slot used and not
@@ -616,20 +663,25 @@ Quiesce
 - the output register is empty, and no payload is taken from the
   transaction layer in that cycle.
 
-In DISABLED the layer counts as idle. A payload is never held back for power
-management: the transaction layer may present one at any time, which drops
-the acknowledgement in the next cycle and sends the payload. The LPM takes
-that as a withdrawal before its commit point, and after its commit point it
-holds its transmit ready low until the link is back in L0.
+In DISABLED the layer counts as idle, and in INIT it is never idle. A
+payload is never held back for power management: the transaction layer may
+present one at any time, which drops the acknowledgement in the same cycle
+and sends the payload. The LPM takes that as a withdrawal, also in the cycle
+of its commit point, and after its commit point it holds its transmit ready
+low until the link is back in L0. ``ll_quiesce_ack`` is the only output that
+depends on an input (``s_tx_valid``) in the same cycle.
 
 Link down
 ---------
 
-While ``ll_link_up`` is low the layer keeps its state, its timers stop, and
-a flit in the output register stays there. INITs are not sent. When the link
-returns after a fault (``ll_quiesce_req`` low when it fell), every
-unacknowledged flit is replayed and the retry count clears. When it returns
-after L1 (``ll_quiesce_req`` high when it fell), nothing is replayed.
+While ``ll_link_up`` is low the layer keeps its state, the replay, NAK and
+refresh timers stop, and a flit in the output register stays there. The ACK
+timer and the INIT interval go on counting, because the LPM's L1 entry also
+holds ``ll_link_up`` low and an owed ACK must still go out (the LPM takes
+the presented flit as a withdrawal). Every rise of ``ll_link_up`` replays
+every unacknowledged flit and clears the retry count. After L1 the replay
+buffer is empty, so nothing is sent; after an L1 entry that ended in a
+fault training, flits lost in flight are recovered at once.
 
 Where requests meet
 -------------------
@@ -646,12 +698,12 @@ Where requests meet
      - The timer's run covers the NAK's. One run starts, counted once in
        ``CNT_REPLAY`` and once in ``CNT_REPLAY_TIMER``, and the NAK is
        counted in ``CNT_NAK_RX``. The retry count goes up by one.
-   * - ``ll_link_up`` rises after a fault while a run is under way
+   * - ``ll_link_up`` rises while a run is under way
      - The run is widened to every unacknowledged flit and goes on; the
        retry count clears.
    * - ``ll_link_up`` falls during a replay run
      - The run stops where the LPM stopped taking flits and goes on when
-       the link returns (widened after a fault, as above).
+       the link returns, widened to every unacknowledged flit.
    * - An INIT without ``SEEN`` arrives in INIT, or a second one arrives in
        the cycle after a flush
      - The region sizes are recorded again. Nothing else happens.
@@ -704,7 +756,7 @@ Errors
    * - INIT without ``SEEN`` while running
      - Flush, ``tl_flushed``, ``CNT_FLUSH``, ``IRQ_STATUS`` bit 1, new
        initialisation
-   * - ``ll_link_up`` falls without quiesce
+   * - ``ll_link_up`` falls
      - Nothing discarded. Every unacknowledged flit is replayed when it
        returns.
    * - NAK timeout, credit refresh
@@ -745,7 +797,7 @@ Values in parentheses are reset values.
      - ``STATUS``
      - RO
      - 1:0 layer state, 2 peer INIT seen, 3 retraining requested and the
-       acknowledgement not yet advanced, 4 replay run under way, 5
+       peer's acknowledgement not yet advanced, 4 replay run under way, 5
        ``SPLIT_ERROR``: ``ENABLE`` is set, the ``CREDIT`` registers of the
        VCs below ``NUM_VC`` add up to more than ``RX_DEPTH`` and the layer is
        DISABLED
@@ -870,6 +922,13 @@ are disabled.
 Latencies and bounds
 --------------------
 
+The timer values must exceed the round trip, or runs and NAKs repeat
+needlessly and the retry limit can request retraining on a healthy link:
+``REPLAY_TIMEOUT`` and ``NAK_TIMEOUT`` above 2\ *L* + ``ACK_DELAY`` + 16,
+and ``REFRESH_TIMEOUT`` above ``REPLAY_TIMEOUT``. An ``ACK_DELAY`` of 0 sends
+an ACK flit in the first cycle one is owed. The reset values hold for *L* up
+to 100 cycles.
+
 *L* is the channel latency: the cycles from the cycle a flit is taken at one
 end's ``m_flit`` to the cycle it is presented at the other end's
 ``s_flit``. The bounds below hold while the LPM at each end takes every flit
@@ -883,7 +942,8 @@ in the cycle it is presented, and the receiving consumer is ready.
    * - Transmit latency: payload taken to its flit on ``m_flit_data``
      - 1 cycle
    * - Receive latency: ``s_flit_valid`` of an in-order DATA flit to
-       ``m_rx_valid`` with its payload
+       ``m_rx_valid`` with its payload, when no payload is presented and no
+       other VC has one waiting with its ready high
      - 2 cycles
    * - Single corrupt flit: from its presentation at ``s_flit`` to the
        delivery of its payload at ``m_rx``
