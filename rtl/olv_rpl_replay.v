@@ -4,8 +4,8 @@
 
 // We keep every DATA flit sent in a one-port RAM at its sequence number modulo
 // REPLAY_DEPTH until the peer's acknowledgement passes it, and replay the run
-// [ptr, end) ahead of new flits on a NAK, on the replay timer or when the link
-// returns after a fault. A new run merges with the one under way. The RAM is
+// [ptr, end) ahead of new flits on a NAK, on the replay timer or whenever the
+// link returns. A new run merges with the one under way. The RAM is
 // read one flit ahead only while replay_busy keeps new DATA out, so it is
 // never read and written in one cycle.
 
@@ -23,7 +23,6 @@ module olv_rpl_replay #(
     input wire running,
     input wire flush,
     input wire ll_link_up,
-    input wire ll_quiesce_req,
 
     // received acknowledgement and NAK
     input wire                          rx_hdr_ok,
@@ -105,8 +104,6 @@ module olv_rpl_replay #(
   reg                blocked_reg;
   reg                blocked_next;
   reg                link_up_reg;
-  reg                fault_reg;
-  reg                fault_next;
 
   // acknowledgement check
   wire [  SEQ_W-1:0] ack_offset;
@@ -120,21 +117,11 @@ module olv_rpl_replay #(
   assign ack_advance = rx_hdr_ok && ack_in_range && (ack_offset != SEQ_ZERO);
   assign ev_ack_err = rx_hdr_ok && !ack_in_range;
 
-  // link-up replay after a fault
+  // Every link-up replays the window. After L1 the window is empty, and after
+  // an L1 entry that ended in a fault training it holds flits lost in flight.
   wire link_rise;
-  wire link_fall;
 
   assign link_rise = ll_link_up && !link_up_reg;
-  assign link_fall = !ll_link_up && link_up_reg;
-
-  always @(*) begin
-    fault_next = fault_reg;
-    if (flush || link_rise) begin
-      fault_next = 1'b0;
-    end else if (link_fall) begin
-      fault_next = !ll_quiesce_req;
-    end
-  end
 
   // replay timer
   wire             timer_count;
@@ -189,7 +176,7 @@ module olv_rpl_replay #(
   // run triggers
   wire full_take;
 
-  assign full_take = timer_fire || (link_rise && fault_reg && count_reg != SEQ_ZERO);
+  assign full_take = timer_fire || (link_rise && count_reg != SEQ_ZERO);
 
   // read ahead of the output register
   wire             read_en;
@@ -321,7 +308,6 @@ module olv_rpl_replay #(
       retrain_reg  <= 1'b0;
       blocked_reg  <= 1'b0;
       link_up_reg  <= 1'b0;
-      fault_reg    <= 1'b0;
     end else begin
       oldest_reg   <= oldest_next;
       next_reg     <= next_next;
@@ -337,7 +323,6 @@ module olv_rpl_replay #(
       retrain_reg  <= retrain_next;
       blocked_reg  <= blocked_next;
       link_up_reg  <= ll_link_up;
-      fault_reg    <= fault_next;
     end
   end
 

@@ -133,7 +133,6 @@ module olv_rpl_txr_tb #(
       .running           (running),
       .flush             (flush),
       .ll_link_up        (ll_link_up),
-      .ll_quiesce_req    (ll_quiesce_req),
       .rx_hdr_ok         (rx_hdr_ok),
       .rx_ack            (rx_ack),
       .rx_nak_valid      (rx_nak_valid),

@@ -75,7 +75,6 @@ class TxrModel:
         self.retrain = False
         self.blocked = False
         self.link_prev = False
-        self.fault = False
 
     @property
     def count(self):
@@ -102,9 +101,8 @@ class TxrModel:
         ack_advance = i["rx_hdr_ok"] and ack_good and ack_offset != 0
         out["ev_ack_err"] = int(i["rx_hdr_ok"] and not ack_good)
 
-        # link returns after a fault
+        # every link-up replays the window
         rise = i["ll_link_up"] and not self.link_prev
-        fall = self.link_prev and not i["ll_link_up"]
 
         # replay timer
         counting = i["running"] and i["ll_link_up"] and count != 0 and not busy
@@ -116,7 +114,7 @@ class TxrModel:
             named = {(i["rx_nak_seq"] + k) % SEQ_MOD for k in range(i["rx_nak_len"] + 1)}
             hits = [k for k in range(count) if (self.oldest + k) % SEQ_MOD in named]
         nak_take = bool(hits)
-        full = fire or (rise and self.fault and count != 0)
+        full = fire or (rise and count != 0)
 
         # source choice
         can_load = (not self.out_valid) or i["m_flit_ready"]
@@ -206,10 +204,6 @@ class TxrModel:
         elif retrain:
             self.blocked = True
         self.retrain = bool(retrain)
-        if flush or rise:
-            self.fault = False
-        elif fall:
-            self.fault = not i["ll_quiesce_req"]
         self.link_prev = bool(i["ll_link_up"])
         self.out_valid = bool(load or (self.out_valid and not i["m_flit_ready"]))
         return out
