@@ -225,12 +225,15 @@ replaces the presented one in the next cycle. The replaced payload is not
 lost. It is presented again later, and it is still the first of its VC to
 transfer. A VC whose consumer stalls therefore holds up the others for at
 most 8 cycles at a time, and the layer never switches to a VC that can't
-take its payload. Among several VCs that could be presented, the layer takes
-them in turn (round robin from the VC after the last one that transferred),
-preferring those whose ready is high. A payload presents for 8 cycles before
-it can be replaced because the new payload appears a cycle after the switch
-is decided: with immediate switching, two consumers whose readys alternate
-out of phase would make the layer swap payloads for ever with no transfer.
+take its payload. After a transfer, or when nothing is presented, the layer
+presents the VCs with a payload waiting in turn, whatever their readys. The
+turn moves on from the last VC presented in its turn, a VC that was replaced
+has had its turn, and the payload brought in by a switch takes none.
+
+A payload stays for 8 cycles before it can be replaced because the new
+payload appears a cycle after the switch is decided. With immediate
+switching, two consumers whose readys alternate out of phase would make the
+layer swap payloads for ever with no transfer.
 A VC with a payload waiting whose ready is high at least once in every 8
 consecutive cycles transfers within 10 × ``NUM_VC`` cycles.
 
