@@ -516,7 +516,8 @@ The LPM presents a flit on ``s_flit_data``. In the cycle it is presented the
 layer checks the CRC, decodes the header and decides what the flit is. A
 corrupt flit is discarded, counted in ``CNT_CRC`` and sets ``IRQ_STATUS``
 bit 2. A pulse on ``ll_rx_drop`` is counted in ``CNT_DROP`` and sets bit 3.
-In RUNNING both make the receiver NAK at once (see NAK).
+In RUNNING, and in INIT once a peer INIT has been seen, both make the
+receiver NAK at once (see NAK).
 
 A good DATA flit with sequence number *s*, while the cumulative
 acknowledgement is *a*:
@@ -592,7 +593,10 @@ or its replay timer.
 While a NAK is pending and *a* moves past its first number, the first number
 moves up with *a*, so the range always lies in [*a*, *n*) and is at most 256
 long. Here and below, *s* is after *n* when it is 1 to 256 after *n*. Only
-new DATA flits and the ``SEQ`` of ACK flits move *n*.
+new DATA flits and the ``SEQ`` of ACK flits move *n*. An ACK flit whose
+``SEQ`` is more than 256 after *a* opens no gap, and no NAK is made while
+*n* is *a* + 256. The NAK timer stops when *a* passes the first number of
+its NAK.
 
 Replay
 ------
