@@ -159,7 +159,15 @@ schedule and the quiesce acknowledgement.
    * - ``ev_up``, ``ev_flush``, ``ev_refresh``, ``ev_credit_err``
      - out
      - RUNNING entered, a reported flush, a refresh requested, a credit
-       return out of range.
+       return out of range. The first three are registered, one cycle
+       after their cause. A credit return is checked in the cycle after
+       its flit, to keep the check off the received-flit path, and
+       ``ev_credit_err`` is high in that cycle.
+   * - ``tx_valid``, ``out_type``
+     - in
+     - The transaction layer presents a payload (it drops
+       ``ll_quiesce_ack`` in the same cycle), and the type of the flit in
+       the output register (no RUNNING while an own INIT waits there).
 
 olv_rpl_tx
 ~~~~~~~~~~
@@ -292,6 +300,8 @@ RAM's read data register is ``m_rx_data``. A read of a VC's head is issued
 when the presented payload transfers, or nothing is presented, or the
 presented VC is not ready and another VC's head is valid with its ready
 high, following the switching rule and round robin of the specification.
+A payload is kept on the port for 8 cycles (``SWITCH_HOLD``) before a switch
+may replace it, counted by a 3-bit age register.
 ``freed`` counts payloads transferred per VC, modulo 512. ``rxbuf_empty``:
 no valid bit is set.
 
@@ -313,3 +323,13 @@ in the next cycle, and ``rd_data`` holds it until the next read. The
 one-port wrapper must never see ``wr_en`` and ``rd_en`` in one cycle. The
 two-port wrapper must never see a read and a write of one address in one
 cycle. Bound checkers assert both. The contents are not reset.
+
+For synthesis the wrappers are replaced by tilings of the platform's RAM
+macros (``syn/olv_rpl_ram_1p_asap7.v``, ``syn/olv_rpl_ram_1r1w_asap7.v``).
+The macros do not hold their read data, so the mappings read the last read
+address again in every cycle without an access. We chose that over an output
+register of about 2,500 flops per RAM. It narrows the contract: the held
+data is lost in the cycle after a write to the same word (any write, for the
+one-port RAM). Both users stay inside it. The replay unit writes no new
+DATA flit while a replayed flit is presented, and the receive buffer never
+writes a slot that holds the presented payload.

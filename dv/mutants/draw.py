@@ -30,6 +30,24 @@ DATA_FILES = {
     "olv_lpm_rx_flit.v": "unit:rx",
 }
 
+# Olivares-RPL, each unit against its own bench
+RPL_CONTROL_FILES = {
+    "olv_rpl_link.v": "unit:rpl_link",
+    "olv_rpl_replay.v": "unit:rpl_txr",
+    "olv_rpl_seq.v": "unit:rpl_seq",
+    "olv_rpl_regs.v": "unit:rpl_regs",
+}
+RPL_DATA_FILES = {
+    "olv_rpl_tx.v": "unit:rpl_txr",
+    "olv_rpl_rx.v": "unit:rpl_rx",
+    "olv_rpl_rxbuf.v": "unit:rpl_rxbuf",
+    "olv_rpl_crc.v": "unit:rpl_crc",
+}
+BLOCK_FILES = {
+    "lpm": (CONTROL_FILES, DATA_FILES),
+    "rpl": (RPL_CONTROL_FILES, RPL_DATA_FILES),
+}
+
 # fault operators, tried in order from a position that rotates per row
 OPERATORS = [
     (r"==", "!="),
@@ -89,12 +107,14 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--control", type=int, default=15, help="rows from the control units")
     parser.add_argument("--data", type=int, default=15, help="rows from the data-path units")
+    parser.add_argument("--block", choices=sorted(BLOCK_FILES), default="lpm")
     args = parser.parse_args()
+    control_files, data_files = BLOCK_FILES[args.block]
 
     rows = read_table() if os.path.exists(TABLE) else []
     taken = {(row["file"], str(row["line"])) for row in rows}
     new_rows = []
-    for files, count in ((CONTROL_FILES, args.control), (DATA_FILES, args.data)):
+    for files, count in ((control_files, args.control), (data_files, args.data)):
         pool = [line for line in candidate_lines(files) if tuple(line.split(":")) not in taken]
         for place in shuffle_pick(pool, count):
             name, number = place.split(":")

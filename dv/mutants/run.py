@@ -70,7 +70,8 @@ def test_pattern(row):
     """Run names of the row's test, for the test target's ONLY filter."""
     test = row["test"]
     if test.startswith("unit:rpl_"):
-        return "^test_olv_%s_" % test[len("unit:") :]
+        # the shipped build's runs only, to keep the run short
+        return "^test_olv_%s_rpl_s" % test[len("unit:") :]
     if test.startswith("unit:"):
         return "^test_olv_lpm_%s_" % test[len("unit:") :]
     return "^%s_" % test
