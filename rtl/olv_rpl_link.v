@@ -68,8 +68,10 @@ module olv_rpl_link #(
     input wire [`OLV_RPL_TYPE_W-1:0] tx_load_type,
     input wire                       tx_data_load,
     input wire [  `OLV_RPL_VC_W-1:0] tx_data_vc,
+    input wire                       tx_valid,
     input wire                       tx_taken,
     input wire                       out_valid,
+    input wire [`OLV_RPL_TYPE_W-1:0] out_type,
 
     // sequence tracker, replay and receive buffers
     input wire [       `OLV_RPL_SEQ_W-1:0] seq_ack,
@@ -111,6 +113,10 @@ module olv_rpl_link #(
   reg                     tl_up_reg;
   reg                     flushed_reg;
   reg                     ev_up_reg;
+  reg                     cause_kept_reg;
+  wire                    cause_kept_next;
+  wire                    run_cause;
+  wire                    init_queued;
   wire                    go_running;
   wire                    peer_reset;
   wire                    disable_now;
@@ -140,6 +146,14 @@ module olv_rpl_link #(
   // credit return choice for our headers
   reg  [        VC_W-1:0] choice_reg;
   reg  [        VC_W-1:0] choice_next;
+  reg                     choice_changed_reg;
+  reg                     choice_changed_next;
+  reg                     changed_turn_reg;
+  reg                     changed_turn_next;
+  reg  [        VC_W-1:0] changed_last_reg;
+  reg  [        VC_W-1:0] changed_last_next;
+  reg  [        VC_W-1:0] all_next_reg;
+  reg  [        VC_W-1:0] all_next_next;
   reg  [      MAX_VC-1:0] choice_skip;
   wire [      MAX_VC-1:0] choice_candidates;
   wire                    hdr_load;
@@ -216,8 +230,16 @@ module olv_rpl_link #(
   assign leave_disabled = (state_reg == ST_DISABLED) && cfg_enable && cfg_split_ok;
   assign disable_now = ((state_reg == ST_INIT) || (state_reg == ST_RUNNING)) && !cfg_enable;
   assign peer_reset = (state_reg == ST_RUNNING) && rx_init && !rx_init_seen;
-  assign go_running = (state_reg == ST_INIT) && cfg_enable &&
-                      ((rx_init && rx_init_seen) || rx_hdr_ok);
+  // A cause for going RUNNING that meets one of our own INITs in the output
+  // register is kept until the INIT has gone. Otherwise a SEEN INIT held over a
+  // peer reset would reach the reset peer later and start it on a stale flit.
+  // An INIT entering the register in this cycle counts as queued too, so the
+  // cause is kept rather than acted on with that INIT still to go out.
+  assign init_queued = out_valid && (out_type == `OLV_RPL_T_INIT);
+  assign run_cause = (rx_init && rx_init_seen) || rx_hdr_ok || (cause_kept_reg && ll_link_up);
+  assign go_running = (state_reg == ST_INIT) && cfg_enable && run_cause && !init_queued && !init_sent;
+  assign cause_kept_next = (state_reg == ST_INIT) && cfg_enable && ll_link_up &&
+                           (init_queued || init_sent) && run_cause;
 
   // a stale INIT with SEEN in RUNNING leaves the peer's sizes alone
   assign take_init = rx_init && ((state_reg == ST_INIT) || peer_reset);
@@ -260,12 +282,14 @@ module olv_rpl_link #(
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= ST_DISABLED;
+      cause_kept_reg <= 1'b0;
       peer_init_seen_reg <= 1'b0;
       tl_up_reg <= 1'b0;
       flushed_reg <= 1'b0;
       ev_up_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
+      cause_kept_reg <= cause_kept_next;
       peer_init_seen_reg <= cfg_enable && (state_reg != ST_DISABLED) &&
                             (peer_init_seen_reg || rx_init);
       tl_up_reg <= running_next;
@@ -276,7 +300,7 @@ module olv_rpl_link #(
 
   assign state = state_reg;
   assign running = (state_reg == ST_RUNNING);
-  assign rx_enable = running || ((state_reg == ST_INIT) && peer_init_seen_reg);
+  assign rx_enable = running || ((state_reg == ST_INIT) && peer_init_seen_reg && !init_queued);
   assign peer_init_seen = peer_init_seen_reg;
   assign tl_up = tl_up_reg;
   assign tl_flushed = flushed_reg;
@@ -286,7 +310,9 @@ module olv_rpl_link #(
   // INIT interval
   // The count saturates at the interval, so it never wraps. Outside INIT it is
   // held at all ones, so the first INIT goes at once. Only the late state
-  // decode of the received flit gates the due flag, at its end.
+  // decode of the received flit gates the due flag, at its end. No INIT is due
+  // while a cause is kept, or with a short interval a fresh INIT could follow
+  // each one taken and the layer would never go RUNNING.
   assign init_sent = tx_load && (tx_load_type == `OLV_RPL_T_INIT);
 
   always @(*) begin
@@ -294,7 +320,7 @@ module olv_rpl_link #(
       init_count_next = {TIMER_W{1'b1}};
     end else if (init_sent) begin
       init_count_next = {{(TIMER_W - 1) {1'b0}}, 1'b1};
-    end else if (ll_link_up && (init_count_reg < cfg_init_interval)) begin
+    end else if (init_count_reg < cfg_init_interval) begin
       init_count_next = init_count_reg + 1'b1;
     end else begin
       init_count_next = init_count_reg;
@@ -307,7 +333,7 @@ module olv_rpl_link #(
       init_due_reg   <= 1'b0;
     end else begin
       init_count_reg <= init_count_next;
-      init_due_reg <= (state_next == ST_INIT) && ll_link_up &&
+      init_due_reg <= (state_next == ST_INIT) && !cause_kept_next &&
                       (init_count_next >= cfg_init_interval);
     end
   end
@@ -473,8 +499,11 @@ module olv_rpl_link #(
   assign ev_credit_err = ret_valid_reg && !ret_ok[ret_vc_reg];
 
   // credit return choice
-  // The choice also moves between loads when its VC has nothing new, so a
-  // changed count never waits behind an unchanged one.
+  // Headers alternate between the next changed VC and the next of all VCs,
+  // each with its own turn, so a VC whose count keeps changing can't starve
+  // the others. In the changed turn the choice follows the changed set
+  // between loads. A header of the changed turn that finds nothing changed
+  // takes the next of all VCs and leaves the turn where it is.
   always @(*) begin
     choice_skip = {MAX_VC{1'b0}};
     if (hdr_load) begin
@@ -485,24 +514,46 @@ module olv_rpl_link #(
   assign choice_candidates = changed & ~choice_skip;
 
   always @(*) begin
-    choice_next = choice_reg;
-    if (hdr_load || !changed[choice_reg]) begin
-      if (|choice_candidates) begin
-        choice_next = rr_pick(vc_after(choice_reg), choice_candidates);
-      end else if (hdr_load) begin
-        choice_next = vc_after(choice_reg);
+    changed_turn_next = changed_turn_reg;
+    changed_last_next = changed_last_reg;
+    all_next_next = all_next_reg;
+    if (hdr_load) begin
+      if (choice_changed_reg) begin
+        changed_last_next = choice_reg;
+        changed_turn_next = 1'b0;
+      end else begin
+        all_next_next = vc_after(all_next_reg);
+        changed_turn_next = 1'b1;
       end
     end
     if (flush) begin
-      choice_next = {VC_W{1'b0}};
+      changed_turn_next = 1'b1;
+      changed_last_next = LAST_VC;
+      all_next_next = {VC_W{1'b0}};
+    end
+
+    if (changed_turn_next && (|choice_candidates) && !flush) begin
+      choice_next = rr_pick(vc_after(changed_last_next), choice_candidates);
+      choice_changed_next = 1'b1;
+    end else begin
+      choice_next = all_next_next;
+      choice_changed_next = 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       choice_reg <= {VC_W{1'b0}};
+      choice_changed_reg <= 1'b0;
+      changed_turn_reg <= 1'b1;
+      changed_last_reg <= LAST_VC;
+      all_next_reg <= {VC_W{1'b0}};
     end else begin
       choice_reg <= choice_next;
+      choice_changed_reg <= choice_changed_next;
+      changed_turn_reg <= changed_turn_next;
+      changed_last_reg <= changed_last_next;
+      all_next_reg <= all_next_next;
     end
   end
 
@@ -549,7 +600,9 @@ module olv_rpl_link #(
 
   // ACK timer, over the cycles an ACK is owed
   // Both timers stop counting once they reach the delay, so they never wrap.
-  assign ack_count_on = running && ll_link_up && ack_owed && !hdr_load;
+  // The ACK timer runs on while the link is down, because the LPM also holds
+  // ll_link_up low on its way into L1 and an owed ACK has to withdraw that.
+  assign ack_count_on = running && ack_owed && !hdr_load;
   assign ack_count_inc = {1'b0, ack_count_reg} + 1'b1;
   assign ack_timer_fire = ack_count_on && (ack_count_inc >= {1'b0, cfg_ack_delay});
 
@@ -616,6 +669,9 @@ module olv_rpl_link #(
 
   // quiesce
   // INIT is never idle: the exchange has to finish before the link may sleep.
+  // The request has to be held in this cycle as well, and a presented payload
+  // drops the acknowledgement in its own cycle. These are the only paths from
+  // an input to a port of the block; the LPM drives the request from a flop.
   assign layer_idle = replay_empty && rxbuf_empty && !(|slots_out) && !ack_owed &&
                       !ack_due_reg && !out_valid && !tx_taken;
 
@@ -627,6 +683,6 @@ module olv_rpl_link #(
     end
   end
 
-  assign ll_quiesce_ack = quiesce_ack_reg;
+  assign ll_quiesce_ack = quiesce_ack_reg && ll_quiesce_req && !tx_valid;
 
 endmodule

@@ -22,6 +22,7 @@ module olv_rpl_link_checker #(
     input logic                             init_due,
     input logic                             ack_due,
     input logic                             hdr_refresh,
+    input logic [        `OLV_RPL_VC_W-1:0] hdr_credit_vc,
     input logic                             rx_init,
     input logic                             rx_init_seen,
     input logic [NUM_VC*`OLV_RPL_CNT_W-1:0] rx_init_credit,
@@ -31,8 +32,12 @@ module olv_rpl_link_checker #(
     input logic [       `OLV_RPL_CNT_W-1:0] rx_credit_count,
     input logic                             tx_data_load,
     input logic [        `OLV_RPL_VC_W-1:0] tx_data_vc,
+    input logic                             tx_load,
+    input logic [      `OLV_RPL_TYPE_W-1:0] tx_load_type,
+    input logic                             tx_valid,
     input logic                             tx_taken,
     input logic                             out_valid,
+    input logic [      `OLV_RPL_TYPE_W-1:0] out_type,
     input logic                             nak_valid,
     input logic                             replay_empty,
     input logic                             rxbuf_empty,
@@ -80,6 +85,27 @@ module olv_rpl_link_checker #(
   assign credit_any = `OLV_RPL_MAX_VC'(tx_credit);
 
   assign take_init  = rx_init && (state == INIT || (state == RUNNING && !rx_init_seen));
+
+  // own INIT waiting in the output register
+  logic init_queued;
+
+  assign init_queued = out_valid && out_type == `OLV_RPL_T_INIT;
+
+  // Headers since each VC's count last went out, counted while RUNNING
+  logic                       hdr_load;
+  logic [                3:0] since_sent      [NUM_VC];
+
+  assign hdr_load = tx_load && (tx_load_type == `OLV_RPL_T_DATA || tx_load_type == `OLV_RPL_T_ACK);
+
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < NUM_VC; v++) begin
+      if (!rst_n || !running) begin
+        since_sent[v] <= '0;
+      end else if (hdr_load) begin
+        since_sent[v] <= (int'(hdr_credit_vc) == v) ? 4'd0 : since_sent[v] + 4'd1;
+      end
+    end
+  end
 
   always_comb begin
     all_back = 1'b1;
@@ -168,7 +194,13 @@ module olv_rpl_link_checker #(
   assert property (rx_hdr_ok |-> rx_enable);
 
   a_init_due :
-  assert property (init_due |-> state == INIT && $past(ll_link_up));
+  assert property (init_due |-> state == INIT);
+
+  a_init_held :
+  assert property (settled && $past(state) == INIT && state == RUNNING |-> !$past(init_queued));
+
+  a_init_held_rx :
+  assert property (state == INIT && init_queued |-> !rx_enable);
 
   a_ack_due :
   assert property (ack_due || hdr_refresh |-> running);
@@ -191,6 +223,10 @@ module olv_rpl_link_checker #(
 
   generate
     for (genvar v = 0; v < NUM_VC; v++) begin : g_vc
+      // every VC's count goes out in every 2 x NUM_VC headers
+      a_credit_turn :
+      assert property (since_sent[v] < 4'(2 * NUM_VC));
+
       a_in_flight :
       assert property (in_flight[v] <= peer_size[v]);
 
@@ -206,7 +242,17 @@ module olv_rpl_link_checker #(
             !nak_valid && !ack_due && !hdr_refresh)));
 
   a_quiesce_disabled :
-  assert property (settled && $past(state) == DISABLED |-> ll_quiesce_ack == $past(ll_quiesce_req));
+  assert property (settled && $past(state) == DISABLED |->
+      ll_quiesce_ack == ($past(ll_quiesce_req) && ll_quiesce_req && !tx_valid));
+
+  a_quiesce_request :
+  assert property (ll_quiesce_ack |-> ll_quiesce_req);
+
+  a_quiesce_payload :
+  assert property (tx_valid |-> !ll_quiesce_ack);
+
+  a_quiesce_init :
+  assert property (settled && $past(state) == INIT |-> !ll_quiesce_ack);
 
   // coverage
   c_enable :
@@ -239,6 +285,15 @@ module olv_rpl_link_checker #(
   c_quiesce_running :
   cover property (ll_quiesce_ack && running);
 
+  c_quiesce_withdrawn :
+  cover property (running && $past(ll_quiesce_ack) && tx_valid && $past(ll_quiesce_req));
+
+  c_init_held :
+  cover property (state == INIT && init_queued && rx_init && rx_init_seen);
+
+  c_running_late :
+  cover property ($past(state) == INIT && state == RUNNING && $past(init_queued, 2));
+
   // verilog_format: on
 
 endmodule
@@ -263,6 +318,7 @@ bind olv_rpl_link olv_rpl_link_checker #(
     .init_due       (init_due),
     .ack_due        (ack_due),
     .hdr_refresh    (hdr_refresh),
+    .hdr_credit_vc  (hdr_credit_vc),
     .rx_init        (rx_init),
     .rx_init_seen   (rx_init_seen),
     .rx_init_credit (rx_init_credit),
@@ -272,8 +328,12 @@ bind olv_rpl_link olv_rpl_link_checker #(
     .rx_credit_count(rx_credit_count),
     .tx_data_load   (tx_data_load),
     .tx_data_vc     (tx_data_vc),
+    .tx_load        (tx_load),
+    .tx_load_type   (tx_load_type),
+    .tx_valid       (tx_valid),
     .tx_taken       (tx_taken),
     .out_valid      (out_valid),
+    .out_type       (out_type),
     .nak_valid      (nak_valid),
     .replay_empty   (replay_empty),
     .rxbuf_empty    (rxbuf_empty),

@@ -28,12 +28,14 @@ class LinkModel:
         n = self.num_vc
         self.state = DISABLED
         self.seen = False
+        self.kept = False
+        self.kept_used = False
         self.tl_up = 0
         self.flushed = 0
         self.ev_up = 0
         self.ev_refresh = 0
         self.qack = 0
-        # cycles with the link up since the last INIT load, None before the first
+        # cycles since the last INIT load, None before the first
         self.init_elapsed = None
         self.init_due = 0
         self.ret = None
@@ -46,6 +48,10 @@ class LinkModel:
         self.sent = [0] * n
         self.mark = [False] * n
         self.choice = 0
+        self.choice_changed = False
+        self.changed_turn = True
+        self.changed_last = n - 1
+        self.all_next = 0
         self.refresh_count = 0
         self.refresh_pending = 0
         self.ack_sent = 0
@@ -60,6 +66,9 @@ class LinkModel:
         if self.state in (INIT, RUNNING) and not i["cfg_enable"]:
             return True
         return self.state == RUNNING and i["rx_init"] and not i["rx_init_seen"]
+
+    def init_queued(self, i):
+        return bool(i["out_valid"]) and i["out_type"] == T_INIT
 
     def in_flight(self, v):
         return (self.used[v] - self.returned[v]) % MOD
@@ -85,7 +94,7 @@ class LinkModel:
         return {
             "state": self.state,
             "running": int(running),
-            "rx_enable": int(running or (self.state == INIT and self.seen)),
+            "rx_enable": int(running or (self.state == INIT and self.seen and not self.init_queued(i))),
             "flush": int(self.flush(i)),
             "peer_init_seen": int(self.seen),
             "local_size": list(self.local_size),
@@ -97,7 +106,7 @@ class LinkModel:
             "hdr_credit_vc": self.choice,
             "hdr_credit_count": i["freed"][self.choice],
             "hdr_refresh": self.refresh_pending,
-            "ll_quiesce_ack": self.qack,
+            "ll_quiesce_ack": int(self.qack and i["ll_quiesce_req"] and not i["tx_valid"]),
             "tl_up": self.tl_up,
             "tl_flushed": self.flushed,
             "ev_up": self.ev_up,
@@ -123,9 +132,13 @@ class LinkModel:
         changed = [self.changed(i, v) for v in range(n)]
         out_of_slots = any(self.in_flight(v) for v in range(n))
 
-        # state
+        # state, with a cause kept while our own INIT waits in the output register
         state = self.state
         going_running = False
+        # an INIT loaded in this cycle counts as queued too
+        queued = self.init_queued(i) or (i["tx_load"] and i["tx_load_type"] == T_INIT)
+        cause = (i["rx_init"] and i["rx_init_seen"]) or i["rx_hdr_ok"] or (self.kept and link)
+        kept = bool(self.state == INIT and i["cfg_enable"] and link and queued and cause)
         if self.state == DISABLED:
             if i["cfg_enable"] and i["cfg_split_ok"]:
                 state = INIT
@@ -133,7 +146,7 @@ class LinkModel:
         elif self.state == INIT:
             if not i["cfg_enable"]:
                 state = DISABLED
-            elif (i["rx_init"] and i["rx_init_seen"]) or i["rx_hdr_ok"]:
+            elif cause and not queued:
                 state = RUNNING
                 going_running = True
         elif self.state == RUNNING:
@@ -150,10 +163,10 @@ class LinkModel:
             self.init_elapsed = None
         elif init_load:
             self.init_elapsed = 1
-        elif link and self.init_elapsed is not None:
+        elif self.init_elapsed is not None:
             self.init_elapsed += 1
         interval_done = self.init_elapsed is None or self.init_elapsed >= i["cfg_init_interval"]
-        init_due = int(state == INIT and link and interval_done)
+        init_due = int(state == INIT and not kept and interval_done)
 
         # peer's credit returns and our own slots
         ok = self.return_ok()
@@ -177,22 +190,32 @@ class LinkModel:
             self.ret = (i["rx_credit_vc"], i["rx_credit_count"])
         self.credit = [int(state == RUNNING and self.in_flight(v) < self.peer_size[v]) for v in range(n)]
 
-        # credit return choice
-        choice = self.choice
-        if hdr_load or not changed[choice]:
-            order = [(choice + k) % n for k in range(1, n + 1)]
-            candidates = [v for v in order if changed[v] and not (hdr_load and v == choice)]
-            if candidates:
-                choice = candidates[0]
-            elif hdr_load:
-                choice = self.next_vc(choice)
+        # credit return choice: a changed VC and the next of all VCs take turns
+        if hdr_load:
+            if self.choice_changed:
+                self.changed_last = self.choice
+                self.changed_turn = False
+            else:
+                self.all_next = self.next_vc(self.all_next)
+                self.changed_turn = True
+        if flush:
+            self.changed_turn = True
+            self.changed_last = n - 1
+            self.all_next = 0
+        order = [(self.changed_last + k) % n for k in range(1, n + 1)]
+        candidates = [v for v in order if changed[v] and not (hdr_load and v == self.choice)]
+        if self.changed_turn and candidates and not flush:
+            choice = candidates[0]
+            self.choice_changed = True
+        else:
+            choice = self.all_next
+            self.choice_changed = False
         if hdr_load:
             self.sent[self.choice] = i["freed"][self.choice]
             self.mark[self.choice] = False
         if i["rx_hdr_ok"] and i["rx_refresh"]:
             self.mark = [True] * n
         if flush:
-            choice = 0
             self.sent = [0] * n
             self.mark = [False] * n
         self.choice = choice
@@ -216,7 +239,7 @@ class LinkModel:
         timer_fire = False
         if flush or hdr_load:
             self.ack_count = 0
-        elif running and link and owed:
+        elif running and owed:
             if self.ack_count + 1 >= i["cfg_ack_delay"]:
                 timer_fire = True
             else:
@@ -256,4 +279,6 @@ class LinkModel:
         self.init_due = init_due
         self.state = state
         self.seen = seen
+        self.kept = kept
+        self.kept_used = going_running and not ((i["rx_init"] and i["rx_init_seen"]) or i["rx_hdr_ok"])
         self.idle_fire = idle_fire

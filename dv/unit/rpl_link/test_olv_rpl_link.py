@@ -49,7 +49,8 @@ class Bench:
             "ll_quiesce_req": 0, "rx_init": 0, "rx_init_seen": 0, "rx_init_credit": [0] * n,
             "rx_hdr_ok": 0, "rx_credit_valid": 0, "rx_credit_vc": 0, "rx_credit_count": 0,
             "rx_refresh": 0, "rx_dup": 0, "tx_load": 0, "tx_load_type": 0, "tx_data_load": 0,
-            "tx_data_vc": 0, "tx_taken": 0, "out_valid": 0, "seq_ack": 0, "nak_valid": 0,
+            "tx_data_vc": 0, "tx_valid": 0, "tx_taken": 0, "out_valid": 0, "out_type": 0, "seq_ack": 0,
+            "nak_valid": 0,
             "replay_empty": 1, "rxbuf_empty": 1, "freed": [0] * n,
         }
         # strobes fall back to zero after their cycle
@@ -146,8 +147,8 @@ async def test_init_exchange(dut):
     seen = await bench.run(4)
     assert seen["state"] == DISABLED and not seen["init_due"]
 
-    # INIT interval, counted from the load, paused while the link is down
-    bench.inputs.update(cfg_split_ok=1, cfg_init_interval=10, cfg_credit=[5] * n)
+    # INITs with the link down: the first at once, then every interval from its load
+    bench.inputs.update(cfg_split_ok=1, cfg_init_interval=10, cfg_credit=[5] * n, ll_link_up=0)
     seen = await bench.step(cfg_enable=0)
     seen = await bench.step(cfg_enable=1)
     assert seen["state"] == DISABLED
@@ -157,9 +158,11 @@ async def test_init_exchange(dut):
     assert await bench.until("init_due") == 9
     await bench.step(tx_load=1, tx_load_type=T_INIT)
     await bench.run(3)
-    await bench.run(5, ll_link_up=0)
-    bench.inputs["ll_link_up"] = 1
-    assert await bench.until("init_due") == 6
+    await bench.run(5, ll_link_up=1)
+    bench.inputs["ll_link_up"] = 0
+    assert await bench.until("init_due") == 1
+    await bench.step(tx_load=1, tx_load_type=T_INIT, ll_link_up=1)
+    assert await bench.until("init_due") == 9
 
     # an ACK before any peer INIT is not handled; after one it starts the layer
     seen = await bench.step(rx_init=1, rx_init_seen=0, rx_init_credit=sizes)
@@ -214,6 +217,77 @@ async def test_init_exchange(dut):
     await bench.init_exchange(sizes, seen_first=False)
     await bench.reset()
     await bench.init_exchange(sizes, seen_first=True)
+
+
+@cocotb.test()
+async def test_init_held(dut):
+    """No RUNNING while our own INIT is in the output register."""
+    bench = Bench(dut)
+    await bench.start()
+    n = bench.num_vc
+    sizes = [4] * n
+    bench.inputs.update(cfg_init_interval=2)
+    await bench.step(cfg_enable=1)
+    seen = await bench.step()
+    assert seen["state"] == INIT and seen["init_due"]
+
+    # the peer's SEEN INIT meets ours in the register: kept, no more INITs
+    await bench.step(tx_load=1, tx_load_type=T_INIT, out_valid=0)
+    bench.inputs.update(out_valid=1, out_type=T_INIT)
+    seen = await bench.step(rx_init=1, rx_init_seen=1, rx_init_credit=sizes)
+    assert not seen["rx_enable"]
+    for _ in range(6):
+        seen = await bench.step()
+        assert seen["state"] == INIT and not seen["rx_enable"] and not seen["init_due"]
+        assert seen["peer_init_seen"] and not seen["tl_up"]
+
+    # the INIT is taken: RUNNING from the first cycle without it
+    seen = await bench.step(out_valid=0)
+    assert seen["state"] == INIT and seen["rx_enable"]
+    seen = await bench.step()
+    assert seen["state"] == RUNNING and seen["ev_up"] and seen["ack_due"]
+    assert seen["tx_credit"] == [1] * n
+
+    # a kept cause is dropped when the link falls
+    await bench.reset()
+    await bench.step(cfg_enable=1)
+    await bench.step()
+    await bench.step(tx_load=1, tx_load_type=T_INIT)
+    bench.inputs.update(out_valid=1, out_type=T_INIT)
+    await bench.step(rx_init=1, rx_init_seen=0, rx_init_credit=sizes)
+    await bench.step(rx_init=1, rx_init_seen=1, rx_init_credit=sizes)
+    await bench.step(ll_link_up=0)
+    await bench.step(ll_link_up=1)
+    await bench.step(out_valid=0)
+    seen = await bench.run(3)
+    assert seen["state"] == INIT and seen["rx_enable"] and seen["init_due"]
+
+    # the link falls in the cycle the INIT is taken: dropped as well
+    await bench.step(tx_load=1, tx_load_type=T_INIT, out_valid=0)
+    bench.inputs["out_valid"] = 1
+    await bench.step(rx_init=1, rx_init_seen=1, rx_init_credit=sizes)
+    await bench.step(out_valid=0, ll_link_up=0)
+    seen = await bench.step(ll_link_up=1)
+    assert seen["state"] == INIT
+
+    # then a DATA flit with no INIT queued starts the layer at once
+    await bench.step(rx_hdr_ok=1)
+    seen = await bench.step()
+    assert seen["state"] == RUNNING and seen["ev_up"]
+
+    # a disable drops a kept cause
+    await bench.reset()
+    await bench.step(cfg_enable=1)
+    await bench.step()
+    await bench.step(tx_load=1, tx_load_type=T_INIT)
+    bench.inputs.update(out_valid=1, out_type=T_INIT)
+    await bench.step(rx_init=1, rx_init_seen=1, rx_init_credit=sizes)
+    seen = await bench.step(cfg_enable=0)
+    assert seen["flush"] and not seen["tl_flushed"]
+    seen = await bench.step(cfg_enable=1, out_valid=0)
+    assert seen["state"] == DISABLED
+    seen = await bench.run(4)
+    assert seen["state"] == INIT and not seen["peer_init_seen"]
 
 
 @cocotb.test()
@@ -292,12 +366,19 @@ async def test_ack_schedule(dut):
     seen = await bench.run(delay * 3)
     assert not seen["ack_due"]
 
-    # link down pauses the timer, a DATA flit restarts it
+    # the ACK timer runs on while the link is down
     await bench.step(seq_ack=9)
     await bench.run(3)
     await bench.run(4, ll_link_up=0)
+    seen = await bench.step()
+    assert seen["ack_due"], "ACK not due after %d owed cycles with the link down" % delay
     bench.inputs["ll_link_up"] = 1
-    assert await bench.until("ack_due") == delay - 4
+    await bench.step(tx_load=1, tx_load_type=T_ACK)
+    await bench.step(seq_ack=10, ll_link_up=0)
+    assert await bench.until("ack_due") == delay - 1
+    bench.inputs["ll_link_up"] = 1
+
+    # a DATA flit restarts it
     await bench.step(tx_load=1, tx_load_type=T_DATA)
     await bench.step(seq_ack=12)
     await bench.run(delay - 3)
@@ -325,6 +406,14 @@ async def test_ack_schedule(dut):
     assert await bench.until("ack_due") == delay
     await bench.step(tx_load=1, tx_load_type=T_ACK)
 
+    # the idle-sender count stops while the link is down
+    await bench.step(tx_load=1, tx_load_type=T_DATA)
+    await bench.run(2)
+    await bench.run(5, ll_link_up=0)
+    bench.inputs["ll_link_up"] = 1
+    assert await bench.until("ack_due") == delay - 2
+    await bench.step(tx_load=1, tx_load_type=T_ACK)
+
     # refresh while a slot is out: flag, event, ACK due at once
     assert await bench.until("ev_refresh") <= 100
     seen = await bench.step()
@@ -337,23 +426,85 @@ async def test_ack_schedule(dut):
     await bench.run(60)
     assert not bench.last["hdr_refresh"]
 
-    # credit return choice follows the changed counts, in turn
+    # a changed count goes out in the next header of the changed turn
     freed = [0] * n
     freed[n - 1] = 3
-    seen = await bench.step(freed=list(freed))
-    seen = await bench.step()
-    assert seen["hdr_credit_vc"] == n - 1 and seen["hdr_credit_count"] == 3
-    await bench.step(tx_load=1, tx_load_type=T_ACK)
-    seen = await bench.step()
-    assert seen["hdr_credit_vc"] == 0 or n == 1
+    await bench.step(freed=list(freed))
+    sent = []
+    for _ in range(2):
+        seen = await bench.step()
+        sent.append((seen["hdr_credit_vc"], seen["hdr_credit_count"]))
+        await bench.step(tx_load=1, tx_load_type=T_ACK)
+    assert (n - 1, 3) in sent, "changed VC not returned in two headers: %s" % sent
 
-    # a received REFRESH: the next NUM_VC headers return every VC
+    # a received REFRESH: every VC within 2 x NUM_VC headers
     await bench.step(rx_hdr_ok=1, rx_refresh=1)
     sent = []
-    for _ in range(n):
+    for _ in range(2 * n):
         seen = await bench.step(tx_load=1, tx_load_type=T_DATA)
         sent.append(seen["hdr_credit_vc"])
-    assert sorted(sent) == list(range(n))
+    assert sorted(set(sent)) == list(range(n)), sent
+
+
+def check_turns(sent, busy, n):
+    """One header in two carries the busy VC, the others step through all VCs."""
+    for phase in (0, 1):
+        changed_turn = sent[phase::2]
+        all_turn = sent[1 - phase::2]
+        steps = [(b - a) % n for a, b in zip(all_turn, all_turn[1:])]
+        if all(v == busy for v in changed_turn) and all(d == 1 % n for d in steps):
+            return
+    raise AssertionError("headers do not take turns: %s" % sent)
+
+
+@cocotb.test()
+async def test_credit_turns(dut):
+    """Credit returns alternate between a changed VC and the next of all VCs."""
+    bench = Bench(dut)
+    await bench.start()
+    n = bench.num_vc
+    await bench.init_exchange([8] * n)
+    freed = [0] * n
+
+    # nothing changed: every header takes the next of all VCs
+    sent = []
+    for _ in range(3 * n):
+        seen = await bench.step(tx_load=1, tx_load_type=T_DATA)
+        sent.append(seen["hdr_credit_vc"])
+    steps = [(b - a) % n for a, b in zip(sent, sent[1:])]
+    assert all(d == 1 % n for d in steps), "unchanged VCs not in turn: %s" % sent
+
+    # the last VC changes before every header and never starves the others
+    busy = n - 1
+    sent = []
+    for _ in range(4 * n):
+        freed[busy] = (freed[busy] + 1) % MOD
+        await bench.step(freed=list(freed))
+        seen = await bench.step()
+        assert seen["hdr_credit_count"] == freed[seen["hdr_credit_vc"]]
+        await bench.step(tx_load=1, tx_load_type=T_ACK)
+        sent.append(seen["hdr_credit_vc"])
+    check_turns(sent, busy, n)
+    for start in range(len(sent) - 2 * n + 1):
+        window = sent[start:start + 2 * n]
+        assert sorted(set(window)) == list(range(n)), "VC missing from %s" % window
+
+    # changed VCs take their own turn, in order: the headers of the changed
+    # turn carry 0, 1, ... while every VC changes before every header
+    if n > 1:
+        sent = []
+        for _ in range(4 * n):
+            freed = [(f + 1) % MOD for f in freed]
+            await bench.step(freed=list(freed))
+            seen = await bench.step()
+            await bench.step(tx_load=1, tx_load_type=T_DATA)
+            sent.append(seen["hdr_credit_vc"])
+        for phase in (0, 1):
+            turn = sent[phase::2]
+            if all((b - a) % n == 1 for a, b in zip(turn, turn[1:])):
+                break
+        else:
+            raise AssertionError("changed turn out of order: %s" % sent)
 
 
 @cocotb.test()
@@ -365,7 +516,16 @@ async def test_quiesce(dut):
     await bench.step(ll_quiesce_req=1)
     seen = await bench.step()
     assert seen["ll_quiesce_ack"]
-    await bench.step(ll_quiesce_req=0)
+
+    # a presented payload drops the acknowledgement in its own cycle, DISABLED too
+    seen = await bench.step(tx_valid=1)
+    assert not seen["ll_quiesce_ack"]
+    seen = await bench.step(tx_valid=0)
+    assert seen["ll_quiesce_ack"]
+
+    # and so does a request withdrawn
+    seen = await bench.step(ll_quiesce_req=0)
+    assert not seen["ll_quiesce_ack"]
     seen = await bench.step(ll_quiesce_req=1, cfg_enable=1)
     seen = await bench.run(5)
     assert seen["state"] == INIT and not seen["ll_quiesce_ack"]
@@ -376,8 +536,23 @@ async def test_quiesce(dut):
     seen = await bench.step()
     assert seen["ll_quiesce_ack"], "idle RUNNING layer does not acknowledge"
 
+    # a payload presented but not taken leaves the layer idle
+    for _ in range(3):
+        seen = await bench.step(tx_valid=1)
+        assert not seen["ll_quiesce_ack"]
+    seen = await bench.step(tx_valid=0)
+    assert seen["ll_quiesce_ack"]
+
+    # a payload taken keeps it low for one more cycle
+    seen = await bench.step(tx_valid=1, tx_taken=1)
+    assert not seen["ll_quiesce_ack"]
+    seen = await bench.step(tx_valid=0)
+    assert not seen["ll_quiesce_ack"]
+    seen = await bench.step()
+    assert seen["ll_quiesce_ack"]
+
     busy = [
-        {"replay_empty": 0}, {"rxbuf_empty": 0}, {"out_valid": 1}, {"tx_taken": 1},
+        {"replay_empty": 0}, {"rxbuf_empty": 0}, {"out_valid": 1}, {"tx_taken": 1, "tx_valid": 1},
         {"nak_valid": 1}, {"seq_ack": 1}, {"freed": [1] + [0] * (n - 1)},
     ]
     for case in busy:
@@ -416,6 +591,7 @@ class Peer:
         self.rng = rng
         n = bench.num_vc
         self.out_valid = False
+        self.out_type = 0
         self.unacked = 0
         self.freed = [0] * n
         self.seq_ack = 0
@@ -453,7 +629,8 @@ class Peer:
 
         # received flits
         state = model.state
-        rx_enable = state == RUNNING or (state == INIT and model.seen)
+        queued = self.out_valid and self.out_type == T_INIT
+        rx_enable = state == RUNNING or (state == INIT and model.seen and not queued)
         if state != DISABLED and rng.random() < (0.08 if state == INIT else 0.004):
             sizes = [rng.choice([0, 1, 2, 3, 5, 8, 256, rng.randrange(512)]) for _ in range(n)]
             i.update(rx_init=1, rx_init_seen=int(rng.random() < 0.5), rx_init_credit=sizes)
@@ -489,6 +666,8 @@ class Peer:
         out = model.outputs(dict(self.bench.inputs, **i))
         taken = self.out_valid and i["ll_link_up"] and rng.random() < 0.7
         i["out_valid"] = int(self.out_valid)
+        i["out_type"] = self.out_type if self.out_valid else rng.randrange(4)
+        i["tx_valid"] = int(not quiet and rng.random() < 0.2)
         loaded = False
         if not self.out_valid or taken:
             credit = [v for v in range(n) if out["tx_credit"][v]]
@@ -498,7 +677,7 @@ class Peer:
                 i.update(tx_load=1, tx_load_type=T_DATA)
             elif credit and not quiet and rng.random() < 0.5:
                 i.update(tx_load=1, tx_load_type=T_DATA, tx_data_load=1, tx_data_vc=rng.choice(credit),
-                         tx_taken=1)
+                         tx_taken=1, tx_valid=1)
                 self.unacked += 1
             elif out["ack_due"]:
                 i.update(tx_load=1, tx_load_type=T_ACK)
@@ -507,6 +686,8 @@ class Peer:
         if loaded and i.get("tx_load_type") != T_INIT:
             self.nak = False
         self.out_valid = loaded or (self.out_valid and not taken)
+        if loaded:
+            self.out_type = i["tx_load_type"]
         if self.bench.model.flush(dict(self.bench.inputs, **i)):
             self.flushed()
         return i
@@ -522,7 +703,7 @@ async def test_random(dut):
     cycles = int(os.environ.get("OLV_LINK_CYCLES", "40000"))
     peer = Peer(bench, rng)
     counts = {"ev_up": 0, "tl_flushed": 0, "ev_refresh": 0, "ev_credit_err": 0, "ll_quiesce_ack": 0,
-              "idle": 0, "no_credit": 0}
+              "idle": 0, "no_credit": 0, "kept": 0, "withdrawn": 0}
     segment = 0
     while bench.cycle < cycles:
         # each segment starts from reset with new settings
@@ -536,11 +717,14 @@ async def test_random(dut):
         )
         end = bench.cycle + rng.randrange(2000, 8000)
         while bench.cycle < end:
+            registered = bench.model.qack
             seen = await bench.step(**peer.inputs())
             for name in counts:
                 if name in seen and seen[name]:
                     counts[name] += 1
             counts["idle"] += int(getattr(bench.model, "idle_fire", False))
+            counts["kept"] += int(bench.model.kept_used)
+            counts["withdrawn"] += int(registered and bench.inputs["tx_valid"])
             counts["no_credit"] += int(seen["running"] and not all(seen["tx_credit"]))
         await bench.reset(rng.randrange(1, 4))
         peer = Peer(bench, rng)
