@@ -73,6 +73,8 @@ module olv_rpl_rxbuf #(
   reg     [       ADDR_W-1:0] present_slot_next;
   reg     [       ADDR_W-1:0] present_addr_reg;
   reg     [       ADDR_W-1:0] present_addr_next;
+  reg     [       NUM_VC-1:0] passed_reg;
+  reg     [       NUM_VC-1:0] passed_next;
   reg     [        AGE_W-1:0] age_reg;
   reg     [        AGE_W-1:0] age_next;
   reg     [         VC_W-1:0] turn_reg;
@@ -170,9 +172,19 @@ module olv_rpl_rxbuf #(
   // is low whenever a switch is considered.
   wire              held = (age_reg != AGE_LAST);
   wire [NUM_VC-1:0] switch_ok = held ? {NUM_VC{1'b0}} : m_rx_ready;
-  wire [NUM_VC-1:0] eligible = read_ok & (open_all ? {NUM_VC{1'b1}} : switch_ok);
+  // A VC replaced by a switch is passed over until its ready is next high,
+  // so a stalled consumer costs the others one hold and not one per turn.
+  wire [NUM_VC-1:0] eligible = read_ok & (open_all ? ~passed_reg : switch_ok);
   wire              read = |eligible;
   wire              switch = read && !open_all;
+
+  // VCs passed over after a switch
+  always @(*) begin
+    passed_next = passed_reg & ~m_rx_ready;
+    if (switch) begin
+      passed_next = passed_next | (present_onehot & ~m_rx_ready);
+    end
+  end
 
   // presentation age, from 0 in the first cycle on the port
   always @(*) begin
@@ -290,6 +302,7 @@ module olv_rpl_rxbuf #(
       present_slot_reg <= {ADDR_W{1'b0}};
       present_addr_reg <= {ADDR_W{1'b0}};
       age_reg <= {AGE_W{1'b0}};
+      passed_reg <= {NUM_VC{1'b0}};
       turn_reg <= {VC_W{1'b0}};
     end else begin
       valid_reg <= valid_next;
@@ -300,6 +313,7 @@ module olv_rpl_rxbuf #(
       present_slot_reg <= present_slot_next;
       present_addr_reg <= present_addr_next;
       age_reg <= age_next;
+      passed_reg <= passed_next;
       turn_reg <= turn_next;
     end
   end

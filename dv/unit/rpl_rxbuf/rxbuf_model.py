@@ -32,6 +32,7 @@ class RxbufModel:
         self.present_addr = 0
         self.present_data = None
         self.age = 0
+        self.passed = [False] * self.num_vc
         self.turn = 0
 
     def reset(self):
@@ -70,8 +71,9 @@ class RxbufModel:
 
         # which heads may be read in this cycle
         if not self.present or transfer:
+            # a VC replaced by a switch waits for its ready before its turn
             candidates = [v for v in range(self.num_vc)
-                          if self.sizes[v] > 0 and self.address(v, heads[v]) in valid]
+                          if self.sizes[v] > 0 and self.address(v, heads[v]) in valid and not self.passed[v]]
         elif self.age < SWITCH_HOLD - 1:
             # a payload stays presented for SWITCH_HOLD cycles
             candidates = []
@@ -99,6 +101,10 @@ class RxbufModel:
         else:
             if transfer:
                 self.freed[self.present_vc] = (self.freed[self.present_vc] + 1) % FREED_MOD
+            passed = [self.passed[v] and not ready[v] for v in range(self.num_vc)]
+            if pick is not None and self.present and not transfer and not ready[self.present_vc]:
+                passed[self.present_vc] = True
+            self.passed = passed
             if pick is not None:
                 # a replaced VC has had its turn, the one brought in takes none
                 self.turn = self.present_vc if self.present and not transfer else pick
