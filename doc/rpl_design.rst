@@ -116,18 +116,21 @@ schedule and the quiesce acknowledgement.
        that VC takes. Both registered.
    * - ``init_due``
      - out
-     - An INIT is due (INIT state, ``ll_link_up``, interval elapsed).
-       Cleared by ``tx_load`` of type INIT.
+     - An INIT is due (INIT state, interval elapsed, no cause for RUNNING
+       kept). Cleared by ``tx_load`` of type INIT.
    * - ``ack_due``
      - out
      - An ACK flit is due. Cleared by ``tx_load`` of type DATA or ACK.
    * - ``hdr_credit_*``, ``hdr_refresh``
      - out
      - The credit return and refresh flag for the next DATA or ACK header.
-       The choice moves on at every ``tx_load`` of those types.
+       Loads of those types alternate between a turn over the changed VCs
+       and a turn over all VCs, each with its own pointer.
    * - ``ll_quiesce_ack``, ``tl_up``, ``tl_flushed``
      - out
-     - Port outputs, all registers.
+     - Port outputs. ``tl_up`` and ``tl_flushed`` are registers.
+       ``ll_quiesce_ack`` is a register gated in the same cycle by
+       ``ll_quiesce_req`` and by ``tx_valid``.
    * - ``rx_init``, ``rx_init_seen``, ``rx_init_credit``
      - in
      - A good INIT flit, in any state but DISABLED, with its fields.
@@ -301,7 +304,8 @@ when the presented payload transfers, or nothing is presented, or the
 presented VC is not ready and another VC's head is valid with its ready
 high, following the switching rule and round robin of the specification.
 A payload is kept on the port for 8 cycles (``SWITCH_HOLD``) before a switch
-may replace it, counted by a 3-bit age register.
+may replace it, counted by a 3-bit age register, and a VC whose payload was
+replaced is marked passed over until its ready is next high.
 ``freed`` counts payloads transferred per VC, modulo 512. ``rxbuf_empty``:
 no valid bit is set.
 

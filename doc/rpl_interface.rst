@@ -228,7 +228,9 @@ most 8 cycles at a time, and the layer never switches to a VC that can't
 take its payload. After a transfer, or when nothing is presented, the layer
 presents the VCs with a payload waiting in turn, whatever their readys. The
 turn moves on from the last VC presented in its turn, a VC that was replaced
-has had its turn, and the payload brought in by a switch takes none.
+has had its turn, and the payload brought in by a switch takes none. A VC
+whose payload was replaced is passed over until its ready is next high, so a
+stalled consumer costs the others one hold and not one per turn.
 
 A payload stays for 8 cycles before it can be replaced because the new
 payload appears a cycle after the switch is decided. With immediate
@@ -378,7 +380,8 @@ A layer in INIT handles received flits as follows:
   count.
 
 The layer never goes RUNNING while one of its own INITs is still in the
-output register. A cause for going RUNNING that arrives then is kept, and
+output register, or enters it in the same cycle. A cause for going RUNNING
+that arrives then is kept, and
 the layer goes RUNNING in the cycle after the INIT has been taken. ACK and
 DATA flits that arrive meanwhile are discarded without a count, and the
 peer's replay recovers them. A kept cause is dropped when ``ll_link_up``
@@ -484,7 +487,7 @@ slots not yet freed. It restarts when a credit return increases a count.
 When it reaches ``REFRESH_TIMEOUT`` the layer sets ``REFRESH`` in its next
 DATA or ACK flit (an ACK flit is due at once), counts ``CNT_REFRESH`` and
 restarts the timer. A layer that receives ``REFRESH`` marks every VC as
-changed, so its next ``NUM_VC`` headers return every VC's count.
+changed, so its next 2 × ``NUM_VC`` headers return every VC's count.
 
 Acknowledgements
 ~~~~~~~~~~~~~~~~
@@ -676,7 +679,8 @@ present one at any time, which drops the acknowledgement in the same cycle
 and sends the payload. The LPM takes that as a withdrawal, also in the cycle
 of its commit point, and after its commit point it holds its transmit ready
 low until the link is back in L0. ``ll_quiesce_ack`` is the only output that
-depends on an input (``s_tx_valid``) in the same cycle.
+depends on inputs (``s_tx_valid`` and ``ll_quiesce_req``) in the same
+cycle. The LPM drives ``ll_quiesce_req`` from a register, so no loop forms.
 
 Link down
 ---------
