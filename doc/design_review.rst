@@ -288,3 +288,191 @@ by module and case.
        ``test_l1`` (retrain_in_l1_entry) and the formal proof power_lanes
        (task committed, timeouts of 1 or 2) check the tighter figure in the
        usual case.
+
+Olivares-RPL design review
+==========================
+
+The Olivares-RPL architecture was reviewed before design work by a reviewer
+who had no part in it, with the requirements, the plan and the link-layer
+side of the Olivares-LPM interface specification. Rows R1 to R7 are those
+findings, each fixed in the plan before the units were designed. The
+specification then took decisions of its own (INIT flits without common
+fields, an ACK flit below new DATA in the transmit priority, the ACK
+schedule, the NAK rules, replay merging and the retry count), so it was
+reviewed again by a second reviewer with no part in it, working from the
+requirements, the plan and the specification alone. Rows R8 to R16 are that
+review's findings, fixed in the specification and the RTL.
+
+The Murphi model of the protocol is run by ``make model``. Top-level tests
+run on the pair bench (two layers joined through a flit-channel model), and
+unit benches are named by their folder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - INIT exchange: one end goes running on the peer's INIT without ever
+       sending one that says so. The peer keeps sending INITs, and the
+       running end takes each as a peer reset and flushes, possibly for
+       ever. Also when INITs cross.
+     - high
+     - ``SEEN`` flag in INIT. An end goes running on an INIT with
+       ``SEEN`` or on any ACK or DATA flit, then sends an ACK. A running
+       end answers an INIT with ``SEEN`` by an ACK, and only an INIT
+       without ``SEEN`` is a peer reset.
+     - Murphi model (lost, crossed and repeated INITs, one-sided reset).
+       ``test_rpl_review`` (r1_start_order, r1_crossed_short_interval,
+       r1_lost_inits), ``test_rpl_init`` (start_order,
+       short_init_interval, lost_inits).
+   * - R2
+     - Receive VC switching: VC 1 stalled, VC 0 ready only in odd cycles.
+       The layer swaps its presented flit every cycle and VC 0 never
+       transfers.
+     - high
+     - Keep the presented flit and switch only to a VC whose head is valid
+       and whose ready is high. The second review (R9) found this still
+       livelocks and added a hold.
+     - ``test_rpl_review`` (r2_stalled_and_odd), ``test_rpl_switch``,
+       ``test_rpl_review_pairs``, unit bench rpl_rxbuf
+       (test_stalled_vc_does_not_block, test_ready_patterns).
+   * - R3
+     - The last DATA flit of a burst fails its CRC. No later flit opens a
+       gap and ACK flits carry no sequence number, so it waits for the
+       replay timeout, past the stated bound.
+     - medium
+     - NAK from the next unseen number on a CRC failure or a drop report.
+       ACK flits carry the sender's next sequence number, and an idle
+       sender with unacknowledged flits sends one ACK flit.
+     - ``test_rpl_review`` (r3_last_flit at three latencies),
+       ``test_rpl_perf`` (single corrupt flit, dropped flit, lost tail,
+       each against its bound).
+   * - R4
+     - Retry limit: retraining, then the link-up replay counts as another
+       retry and requests the next retraining at once, in a loop while the
+       peer can't acknowledge.
+     - medium
+     - The link-up replay is not a retry. Retry counts clear on the request
+       and on link-up. At most one retraining request until the
+       acknowledgement advances.
+     - Murphi model (retry limit). ``test_rpl_review`` (r4_retry_limit),
+       ``test_rpl_init`` (retry_limit).
+   * - R5
+     - Replay start: reading the replay RAM a cycle ahead can fall in a
+       cycle that writes a new DATA flit, so the one-port RAM would be read
+       and written at once.
+     - medium
+     - The read-ahead takes a cycle that loads no new DATA flit (one dead
+       cycle per run, counted in the bounds).
+     - RAM checker (one access per cycle) in every run.
+       ``test_rpl_review`` (r5_replay_under_saturation), unit bench
+       rpl_txr.
+   * - R6
+     - Quiesce: the acknowledgement ignored undelivered flits in the local
+       receive buffer, so the peer's quiesce could never complete and every
+       L1 attempt failed after its timeout.
+     - medium
+     - The acknowledgement also needs the receive buffer empty and every
+       freed slot returned.
+     - ``test_rpl_review`` (r6_quiesce_drain, with a stalled consumer and
+       with lost credit returns). The stack bench with a real LPM is not
+       part of this table yet.
+   * - R7
+     - Budget: two CRC trees of about 40,400 XOR gates each, the output
+       register and its source mux leave no margin under 100,000 cells.
+     - medium
+     - Budget set at 110,000 cells. Output register clock-gated. The two
+       paths synthesized alone first.
+     - ``make synth-rpl-tx``, ``make synth-rpl-rx``, ``make synth-rpl``.
+   * - R8
+     - An INIT with ``SEEN`` waits in the output register (the LPM is not
+       taking flits) when its end goes running, and the peer's port is
+       reset. After the link returns the stale INIT reaches the reset peer,
+       which goes running on it and takes old-run DATA flits as new.
+     - high
+     - An end never goes running while an own INIT is in the output
+       register or enters it. The cause is kept until the INIT has gone,
+       and flits arriving meanwhile are discarded.
+     - Unit bench rpl_link (test_init_held, and the random test, which must
+       see kept causes). ``test_rpl_init`` with short INIT intervals.
+   * - R9
+     - Receive switching livelocks: ready of VC 0 high in even cycles and
+       of VC 1 in odd cycles. Each switch presents the new payload a cycle
+       after the decision, when its ready has fallen again.
+     - high
+     - A payload is presented for 8 cycles before it can be replaced, and
+       a replaced VC is passed over until its ready is next high. The
+       progress bound is stated (10 × ``NUM_VC`` cycles).
+     - ``test_rpl_switch`` (consumers ready once in every 2 and 3 cycles,
+       every phase), ``test_rpl_review_pairs``, ``test_rpl_replay``
+       (credit_exhaustion beside a stalled VC), unit bench rpl_rxbuf.
+   * - R10
+     - A layer enabled while its link is in L1 never wakes it, because
+       INITs were sent only while ``ll_link_up`` was high, and a layer in
+       INIT could acknowledge quiesce.
+     - high
+     - INITs are presented whatever the link state, so the first one wakes
+       the link, and a layer in INIT never acknowledges quiesce.
+     - Unit bench rpl_link (test_init_exchange with the link down,
+       test_quiesce). A test with a real LPM in L1 is not yet run.
+   * - R11
+     - A corrupt ACK flit on an idle link makes the receiver NAK a number
+       the peer has not used. The NAK timeout repeats it for ever, so the
+       link never falls silent and never enters L0s or L1.
+     - medium
+     - No repeat when nothing is known to be missing (*n* equals *a*).
+     - Unit bench rpl_seq (random traffic with bad flits against its
+       model). No directed case.
+   * - R12
+     - The transaction layer presents a payload in the cycle the LPM commits
+       to L1 with the registered acknowledgement still high, so L1 is
+       entered while the layer holds a flit.
+     - medium
+     - ``ll_quiesce_ack`` falls in the same cycle as ``s_tx_valid`` rises
+       (and with ``ll_quiesce_req``).
+     - Unit bench rpl_link (test_quiesce, and the random test, which must
+       see acknowledgements dropped by a payload). Port checker
+       (quiesce_ack_no_payload) in every pair-bench run.
+   * - R13
+     - One VC's credit return is lost while another VC's returns keep
+       changing. Every header returns the changing VC, and its increases
+       keep restarting the one refresh timer, so the first VC stays blocked.
+     - medium
+     - Headers alternate between a turn over the changed VCs and a turn
+       over all VCs, so every count goes out in every 2 × ``NUM_VC``
+       headers.
+     - Unit bench rpl_link (test_credit_turns) and the link checker
+       (a_credit_turn) in every run. ``test_rpl_replay``
+       (lost_credit_refresh).
+   * - R14
+     - The LPM holds ``ll_link_up`` low through L1_ENTRY. An entry that ends
+       in a fault training then counted as L1, so flits lost in flight were
+       not replayed, and the frozen ACK timer kept an owed ACK from going
+       out, so the handshake always timed out.
+     - medium
+     - Every rise of ``ll_link_up`` replays the unacknowledged window. The
+       ACK timer and the INIT interval count while the link is down.
+     - Unit bench rpl_txr (link drops for faults and for L1), unit bench
+       rpl_link (test_ack_schedule). ``test_rpl_traffic`` (fault and
+       quiesce episodes).
+   * - R15
+     - The receive latency bound of 2 cycles can't hold when round robin
+       presents another VC's waiting payload first.
+     - low
+     - The bound is stated for a port with no other VC waiting with its
+       ready high.
+     - ``test_rpl_perf`` (receive latency, one VC).
+   * - R16
+     - "Cumulative acknowledgement" in the retry rule could be read as the
+       local receiver's, so two-way traffic would clear the retry count and
+       a failing direction would never retrain.
+     - medium
+     - The specification names the peer's acknowledgement of this end's
+       flits.
+     - Unit bench rpl_txr (retry count against its model),
+       ``test_rpl_review`` (r4_retry_limit).
