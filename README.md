@@ -1,4 +1,14 @@
-# Olivares-LPM
+# Olivares-LPM and Olivares-RPL
+
+This repository holds two blocks of one port of a load-store scale-up link
+between accelerators. Olivares-LPM, the link power management controller,
+is at release 1.0. Olivares-RPL, the flit CRC, selective-replay and credit
+layer that sits on top of it, is the first companion block and is not
+released yet. Both are written in Verilog-2005 and run on one 320 MHz
+clock. The tools behind the simulator and synthesis are described in
+`tools/README.rst`.
+
+## Olivares-LPM
 
 Release 1.0. The `ID` register reads 0x4F4C0100.
 
@@ -27,7 +37,7 @@ runs on one 320 MHz clock.
                           PHY
 ```
 
-## Features
+### Features
 
 Everything below is exercised by `make test`, on two ports joined through a
 Python model of the PHY and the channel (see `doc/test_plan.rst`).
@@ -67,7 +77,7 @@ width engine, the PHY power requests and the progress bounds are proved
 with SymbiYosys at small sizes (`make formal`), and each proved property
 also runs as a concurrent assertion in every simulation.
 
-## Integration notes
+### Integration notes
 
 - Both ports of a link must run from one frequency reference. The lanes
   carry a word in every cycle with no skip blocks, so a lasting frequency
@@ -90,7 +100,7 @@ also runs as a concurrent assertion in every simulation.
   own flops, so the top level must balance the clocks of the link layer
   and the PHY with the block's clock tree (see Layout).
 
-## Results
+### Results
 
 Every target of the requirements and the interface specification, measured
 on the default build (full lane width, 320 bits, where it matters) by the
@@ -116,6 +126,7 @@ make target named beside it.
 | Die and cell area | none | die 270 x 270 um (72,900 um2), cells 5,803 um2 (8.2 % of the core) | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Gate-level pair test of the synthesized netlist | passes | passed | `make pnr` |
+| Every output of both ports, RTL against the synthesized netlist (`l0s_across_width_changes`, seed 3, full width) | equal in every cycle | equal in all 2,364 cycles, `m_rx_data` from the first flit | `make pnr` |
 | Control outputs after reset from unknown flops | all known | all known for 64 cycles after reset, synthesized and routed netlist | `make pnr` |
 
 Synthesis per unit (`make synth`, ASAP7 RVT, slow corner):
@@ -138,7 +149,7 @@ each harness leaves out are listed in `doc/test_plan.rst`, section Formal.
 The planted faults and their outcomes are in `dv/mutants/mutants.tsv` and
 `dv/mutants/survivors.rst`.
 
-## Layout
+### Layout
 
 The block has 10,437 signal pins, most of them in the four 2,560-bit flit
 buses, so the die is set by the pins and not by the cells. With one pin on
@@ -155,7 +166,9 @@ corner, and writes `build/pnr/layout/summary.txt`. The target then proves
 the routed netlist equivalent to the RTL, runs `test_width`
 (`upshift_lock_and_skew` from x4, seed 4) on a pair of synthesized
 netlists, and releases the synthesized and the routed netlist from reset
-with every flop unknown (`dv/gate/olv_lpm_xstart_tb.sv`). Every check runs
+with every flop unknown (`dv/gate/olv_lpm_xstart_tb.sv`). It also runs
+`l0s_across_width_changes` (seed 3) on the RTL and on the synthesized
+netlists and compares every output of both ports in every cycle. Every check runs
 even when another fails, and the target fails if any does. It took about
 7 minutes on four cores of a busy machine and is not part of CI.
 
@@ -165,7 +178,7 @@ flops, so the top level must balance the clocks of the link layer and the
 PHY with ours (our tree is about 470 ps deep at WC). The port budgets are
 those of synthesis, a fifth of the period outside the block.
 
-## Known issues
+### Known issues
 
 None of these loses or corrupts a flit that the interface specification
 says is delivered, and none is a hang.
@@ -175,12 +188,12 @@ says is delivered, and none is a hang.
   width stays locked and receives every flit that any lane receives.
   Otherwise it can fall short, but it never exceeds the flits received.
   No register tells a fault training from a requested one.
-- The bound for a wake or retraining request after the L1 commit point is
-  2 × `L1_HS_TIMEOUT` + 16 cycles. No test or proof reaches the case that
-  needs both timeouts. The tests and the formal proof check the tighter
-  `L1_HS_TIMEOUT` + 16 of the usual case, and the proof only at handshake
-  timeouts of 1 or 2 cycles with the L0s and idle timers at their
-  smallest, where the two figures can't be told apart.
+- The formal proof of the bound after the L1 commit point checks the
+  tighter `L1_HS_TIMEOUT` + 16 only at handshake timeouts of 1 or 2
+  cycles, where it can't be told from the specified 2 × `L1_HS_TIMEOUT` +
+  16. The case that needs both timeouts is reached in simulation by
+  `test_l1_bound` (63 and 64 cycles at an `L1_HS_TIMEOUT` of 46, within
+  the bound of 108, `make test`).
 - The formal proofs run at `LANE_W` 40 with small timer values. The
   training bound *T*train is not proved, the L0s exit bound is proved up to
   the end of the transmitter's exit rather than the flit's first word, and
@@ -189,14 +202,17 @@ says is delivered, and none is a hang.
 - The Murphi L1 model gives only one port one retraining request, in
   L1_ENTRY or L1, to stay under five minutes. Retraining requested in L0 is
   checked in the width model.
-- `make pnr` is not part of CI. Its gate-level check is a single pair
-  test, and a probe showed that it misses a wrong gate that the
-  equivalence check finds (one AND gate of the power unit made an OR gate).
+- `make pnr` is not part of CI. Its gate-level checks are one pair test and
+  one run compared output for output with the RTL
+  (`l0s_across_width_changes`, 2,364 cycles at full width). A probe showed
+  that the pair test misses a wrong gate that the equivalence check finds
+  (one AND gate of the power unit made an OR gate).
 - The equivalence check compares the clock-gate cell on both sides, so it
   does not cover the clock-gate wrapper's behavioural model against the
-  cell (`tools/README.rst`).
+  cell (`tools/README.rst`). The comparison in `make pnr` runs the wrapper
+  in the RTL against the cell in the netlist on that one test.
 
-## Builds
+### Builds
 
 | Build | File list | Top parameters |
 |---|---|---|
@@ -209,28 +225,191 @@ Each file list names every RTL file, with paths from the repository root, and
 sets its build's top parameter with `-G`, which the lint tools, the simulator
 and synthesis all take. Read a list with `-f` from the repository root.
 
+## Olivares-RPL
+
+Not released. The `ID` register reads 0x52500001 (release 0.1).
+
+Olivares-RPL is the flit CRC, selective-replay and credit-flow-control layer
+of one port. It sits between the transaction layer and one Olivares-LPM, on
+the same clock and reset. On the way out it numbers each payload, protects
+the flit with a CRC-32C and keeps it until the peer acknowledges it. On the
+way in it checks every flit, asks the peer to replay what was lost or
+corrupted, and delivers each virtual channel (VC) in order, once, to the
+transaction layer. Credits keep the sender from overrunning the receiver's
+buffer. The Olivares-LPM RTL does not change for it.
+
+```
+          transaction layer                                  APB3
+   s_tx (payload, VC)      m_rx (payload, VC)                  |
+        |   tx_credit           ^   m_rx_ready per VC     +----------+
+        v                       |                         | olv_rpl_ | -> irq
+  +------------+  read  +-------------+   +------------+  |  regs    |
+  | olv_rpl_tx |<-------| olv_rpl_    |   | olv_rpl_   |  +----------+
+  | source mux,|  write | replay      |   | rxbuf      |
+  | header,    |------->| 1-port RAM  |   | 1R1W RAM,  |
+  | CRC-32C,   |        +-------------+   | per-VC     |
+  | out reg    |          ^ ACK, NAK      | regions    |
+  +------------+  +-----------+  +--------+-+   ^       |
+        |         | olv_rpl_  |  | olv_rpl_ |---+       |
+        |         | link      |  | rx       |<---- s_flit
+        |         | INIT,     |  | CRC,     |
+        |         | credits,  |  | decode   |--> olv_rpl_seq
+        |         | ACK, L1   |  +----------+    bitmap, ACK, NAK
+        v         +-----------+
+   m_flit (to the Olivares-LPM)
+```
+
+### Features
+
+Everything below is exercised by `make test`, on two layers joined through
+a Python flit-channel model and in unit benches (see `doc/rpl_test_plan.rst`).
+
+- 2,560-bit flits with a 64-bit header, a 2,464-bit payload and a CRC-32C
+  computed in one cycle at each end.
+- One to four VCs (`NUM_VC`), a replay buffer of `REPLAY_DEPTH` flits in a
+  one-port RAM and a receive buffer of `RX_DEPTH` payloads in a 1R1W RAM,
+  split into one region per VC by registers. Both RAMs sit behind wrappers
+  that synthesis maps to the ASAP7 RAM macros.
+- INIT exchange with a seen flag, so crossed, lost and repeated INITs never
+  look like a reset. An INIT without the flag at a running end is a peer
+  reset, which flushes the layer and is reported.
+- Cumulative acknowledgement over a 256-number window, selective NAK of
+  gaps, corrupt flits and the LPM's drop reports, coalesced into one
+  pending range, with a NAK timer. An idle sender sends one ACK flit so a
+  lost tail is found at once.
+- Selective replay of NAKed flits ahead of new ones, replay of the whole
+  window on the replay timer and on every link-up, and a retry limit that
+  asks the LPM for one retraining until the acknowledgement advances.
+- Per-VC credits with cumulative returns that alternate between changed and
+  all VCs, and a credit refresh. In-order delivery per VC at one payload a
+  cycle, where a stalled consumer never blocks another VC for more than 8
+  cycles at a time.
+- The quiesce acknowledgement that the LPM's L1 handshake waits for, held
+  low while anything is in flight, owed or presented.
+- APB3 registers with interrupt status and event counters, and a C header,
+  `sw/olv_rpl_regs.h`.
+
+The INIT exchange, selective replay with lost, corrupt and dropped flits,
+lost ACK and NAK flits, the retry limit and the credit refresh are
+model-checked in Murphi (`make model`, outside CI).
+
+### Integration notes
+
+- Connect it to an Olivares-LPM with `LANE_W` 320 by name: `m_flit_*` to
+  the LPM's `s_tx_*`, `s_flit_*` to its `m_rx_*`, and the `ll_*` ports to
+  the ports of the same name.
+- Reset the layer together with its LPM. A reset of the layer alone while
+  the link stays up is not supported (interface specification, section
+  Reset).
+- Each VC's `m_rx_ready` must not depend on `m_rx_valid` or `m_rx_vc`, and
+  should come from a register, because it reaches the receive RAM's read
+  address in the same cycle.
+- `ll_quiesce_ack` depends on `s_tx_valid` and `ll_quiesce_req` in the same
+  cycle, so that a payload presented in the LPM's commit cycle withdraws
+  the L1 entry.
+- The replay, NAK and refresh timeouts must exceed the round trip of the
+  link (interface specification, section Latencies and bounds). The reset
+  values hold for a one-way latency of up to 100 cycles.
+
+### Results
+
+Measured on the shipped build (`NUM_VC` 2, depths 128) by the make target
+named beside each figure. The latencies and throughput are measured on the
+pair bench with a channel latency *L* of 16 cycles and the reset timer
+values.
+
+| Target | Limit | Measured | Make target |
+|---|---|---|---|
+| Logic, RAM macros aside, ASAP7 | under 110,000 cells and 5,000 flops | 63,190 cells, 3,694 flops | `make synth-rpl` |
+| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +112.6 ps | `make synth-rpl` |
+| RAM macros | few enough for the flow's macro placer | 10 `fakeram7_256x256` (replay), 39 `fakeregfile_128x64` (receive) | `make synth-rpl` |
+| Transmit path alone (`olv_rpl_tx` with its CRC) | no negative slack | 29,509 cells, 2,561 flops, +546.3 ps | `make synth-rpl-tx` |
+| Receive path alone (receive check, sequence tracker, receive buffer) | no negative slack | 23,255 cells, 535 flops, 39 macros, +328.8 ps | `make synth-rpl-rx` |
+| Throughput, error-free saturated one-way traffic on one VC holding the whole credit split | at least 99 % of cycles carry DATA | 100.00 % (3,000 of 3,000 cycles) | `make test` |
+| Transmit latency, payload taken to its flit on `m_flit` | 1 cycle | 1 cycle (3,003 payloads) | `make test` |
+| Receive latency, `s_flit_valid` to `m_rx_valid`, in order | 2 cycles | 2 cycles (3,003 payloads) | `make test` |
+| Single corrupt flit, presentation to delivery | 2*L* + `ACK_DELAY` + 16 = 64 cycles | 40 cycles | `make test` |
+| Lost tail without a drop report, presentation to delivery | 3*L* + 2 × `ACK_DELAY` + 24 = 104 cycles | 73 cycles | `make test` |
+| INIT, both ends enabled, to `tl_up` at both | `INIT_INTERVAL` + 2*L* + 8 = 104 cycles | 57 to 89 cycles | `make test` |
+| Receive VC progress beside a stalled VC | 10 × `NUM_VC` = 20 cycles | 11 cycles | `make test` |
+| Self-checking tests, pair bench and unit benches | all pass | RPL_TESTS | `make test` |
+| Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | RPL_MUTANTS | `make mutants` |
+
+Synthesis per unit (`make synth-rpl`, ASAP7 RVT, slow corner):
+
+| Unit | Cells | Flops |
+|---|---|---|
+| Transmit (`olv_rpl_tx`, with its CRC tree) | 35,216 | 2,561 |
+| Receive check (`olv_rpl_rx`, with its CRC tree) | 19,599 | 1 |
+| Sequence tracker (`olv_rpl_seq`) | 3,443 | 320 |
+| Register file (`olv_rpl_regs`) | 1,492 | 303 |
+| Receive buffer (`olv_rpl_rxbuf`, its 39 macros counted as cells) | 1,385 | 214 |
+| Link control (`olv_rpl_link`) | 1,230 | 201 |
+| Replay buffer (`olv_rpl_replay`, its 10 macros counted as cells) | 853 | 94 |
+| Top | 21 | 0 |
+
+The synthesis script aims at 93 % of the period. Reported slack is against
+the full 3,125 ps. At the tool's default aim the same RTL missed by a few
+tens of picoseconds on the received-flit paths, though the tool's own
+layout estimate said the clock was met.
+
+### Known issues
+
+- Line and branch coverage, formal proofs, layout, equivalence and
+  gate-level checks of Olivares-RPL are not done. `make coverage` and
+  `make formal` cover Olivares-LPM only.
+- The RAM macro mappings read the last read address again in every idle
+  cycle to hold their data, which narrows the wrappers' contract (design
+  description, RAM wrappers). They have not been simulated, since the
+  platform has no models of the macros.
+- The receive switching bound of 10 × `NUM_VC` cycles is argued for
+  consumers whose ready is high at least once in every 8 cycles and tested
+  with periodic patterns. It is not proved.
+- The NAK-timeout rule for an idle link (design review, R11) is checked
+  only by the sequence tracker's bench against its model, without a
+  directed case.
+- In the unit benches of the link control, receive buffer, transmit and
+  replay units, the Python model was written by the unit's designer, so a
+  shared misreading of the specification would not show there. The pair
+  bench and the directed tests were written from the specification
+  without the RTL.
+
+### Builds
+
+| Build | File list | Top parameters | Shipped |
+|---|---|---|---|
+| rpl | `rtl/olv_rpl.f` | `NUM_VC=2`, `REPLAY_DEPTH=128`, `RX_DEPTH=128` | yes |
+| rpl_vc1 | `rtl/olv_rpl_vc1.f` | `NUM_VC=1` | no, tested |
+| rpl_vc4 | `rtl/olv_rpl_vc4.f` | `NUM_VC=4` | no, tested |
+| rpl_small | `rtl/olv_rpl_small.f` | `REPLAY_DEPTH=32`, `RX_DEPTH=32` | no, tested |
+
 ## Running the checks
 
 ```
 make lint elab test coverage formal mutants
 ```
 
-- `make lint` runs Verilator (`--lint-only -Wall`) and slang on each build.
-  Waivers, each with its reason, are in `rtl/olv_lpm_lint.vlt`.
-- `make elab` has synthesis read each build and refuse latches, combinational
-  loops, undriven and multiply driven nets.
+- `make lint` runs Verilator (`--lint-only -Wall`) and slang on each build
+  of both blocks. Waivers, each with its reason, are in
+  `rtl/olv_lpm_lint.vlt` and `rtl/olv_rpl_lint.vlt` (which has none).
+- `make elab` has synthesis read each shipped build of both blocks and
+  refuse latches, combinational loops, undriven and multiply driven nets.
 - `make test` runs every line of `dv/tests.list` and of each
   `dv/unit/*/tests.list` on the simulator in parallel, with the bound
   checkers of `dv/checkers` compiled in, and ends with one line
   `N passed, N failed`. A run passes when its `results.xml` holds at least
   one test case, every case passed and none was skipped, and the simulator
   exited with 0.
-- `make synth` synthesizes the default build for ASAP7 at 3,125 ps at the
-  slow corner and writes cells and flops per unit and the worst setup slack
-  to `build/synth/summary.txt`.
+- `make synth` synthesizes the default Olivares-LPM build for ASAP7 at
+  3,125 ps at the slow corner and writes cells and flops per unit and the
+  worst setup slack to `build/synth/summary.txt`. `make synth-rpl` does the
+  same for Olivares-RPL, with its RAMs mapped to macros, and also lists the
+  macros (`build/synth_rpl/summary.txt`). `make synth-rpl-tx` and
+  `make synth-rpl-rx` take its transmit and receive paths alone. These
+  targets run outside CI.
 - `make coverage` runs the same runs on Verilator with line and branch
   coverage and the checkers' assertions, merges them and writes
-  `build/coverage/coverage.txt`. It fails below 90 % of lines or of
+  `build/coverage/coverage.txt`. It takes the Olivares-LPM runs only. It fails below 90 % of lines or of
   branches over `rtl/olv_lpm*.v`, and when a cover point is never hit:
   a `cover property` of the checkers or a `bench.cover` name of the
   testbench, which each run writes to `covers.txt` in its folder. Files
@@ -239,7 +418,8 @@ make lint elab test coverage formal mutants
 - `make formal` runs every SymbiYosys job of `dv/formal` in parallel and
   prints one line per proof with its engine and depth. A failed,
   undecided or missing proof, or a missing tool, fails the target.
-- `make model` runs the Murphi protocol models (rumur, outside CI).
+- `make model` runs the Murphi protocol models of both blocks (rumur,
+  outside CI).
 - `make pnr` takes the default build through synthesis and layout and
   checks the result (see Layout). It runs outside CI.
 - `make mutants` applies each planted fault of `dv/mutants/mutants.tsv` to a
@@ -277,11 +457,15 @@ MODULE  TOP  LANE_W  BUILD  SEED  [known]
 ```
 
 where `BUILD` is `default`, `no_l0s`, `no_x2` or `no_residency`, or two of
-them as `A/B` for the two ports of the pair testbench. A unit bench folder
+them as `A/B` for the two ports of the pair testbench, or one of the
+Olivares-RPL builds `rpl`, `rpl_vc1`, `rpl_vc4` and `rpl_small`, whose
+lines take `-` for `LANE_W`. A unit bench folder
 holds its cocotb module, the list and any HDL wrapper it needs. The run gets
 the top parameters that its top declares, and the environment variables
 `OLV_SEED`, `OLV_LANE_W` and `OLV_BUILD`. A line marked `known` is a listed
 known issue: its failures are reported but do not fail the target. The run
-is named `MODULE_BUILD_wLANE_W_sSEED` (`test_width_default_w40_s1`), which
-is what `ONLY` matches. `make coverage` runs every line of every list, the
-unit benches included.
+is named `MODULE_BUILD_wLANE_W_sSEED` (`test_width_default_w40_s1`), or
+`MODULE_BUILD_sSEED` for Olivares-RPL (`test_rpl_traffic_rpl_s1`), which
+is what `ONLY` matches. `make coverage` runs every Olivares-LPM line of every
+list, the unit benches included. Each run compiles the bound checkers of its
+own block.
