@@ -62,8 +62,6 @@ module olv_rpl_seq (
   reg                 timer_run_next;
   reg  [ TIMER_W-1:0] timer_count_reg;
   reg  [ TIMER_W-1:0] timer_count_next;
-  reg  [   SEQ_W-1:0] timer_seq_reg;
-  reg  [   SEQ_W-1:0] timer_seq_next;
 
   // distances from a
   wire [   SEQ_W-1:0] rx_dist_full;
@@ -72,7 +70,6 @@ module olv_rpl_seq (
   wire [  DIST_W-1:0] nak_end;
   wire [  DIST_W-1:0] start_dist;
   wire [  DIST_W-1:0] end_dist;
-  wire [ INDEX_W-1:0] timer_dist;
 
   // acknowledgement step
   wire [2*WINDOW-1:0] bitmap_twice;
@@ -168,11 +165,10 @@ module olv_rpl_seq (
   // the peer can't have sent n yet and the range would grow past 256.
   assign bad_nak = rx_bad && (unseen_dist != WINDOW);
 
-  // The timer stops as soon as a passes the first number of its NAK, so a
-  // running timer always expires into a repeat. Waiting for the expiry to
-  // compare instead would misjudge a number that a has passed by 768 or more.
-  assign timer_dist = timer_seq_reg[INDEX_W-1:0] - ack_reg[INDEX_W-1:0];
-  assign timer_passed = (timer_dist < {{(INDEX_W - STEP_W) {1'b0}}, step});
+  // The timer runs while a number is known to be missing, and stops when a
+  // reaches n. Stopping on the first NAKed number instead would leave a later
+  // number of the same NAK, lost again, to the peer's replay timer.
+  assign timer_passed = (unseen_dist <= {{(DIST_W - STEP_W) {1'b0}}, step});
   // With n at a after this cycle's advance nothing is known to be missing, so
   // an expiry then stops the timer and sends nothing, to let an idle link
   // fall silent.
@@ -239,11 +235,9 @@ module olv_rpl_seq (
 
     timer_run_next = timer_run_reg;
     timer_count_next = timer_count_reg;
-    timer_seq_next = timer_seq_reg;
     if (tx_nak_sent) begin
-      timer_run_next   = !start_passed;
+      timer_run_next   = !timer_passed;
       timer_count_next = {TIMER_W{1'b0}};
-      timer_seq_next   = nak_start_reg;
     end else if (timer_due || timer_passed) begin
       timer_run_next = 1'b0;
     end else if (timer_run_reg && ll_link_up) begin
@@ -269,7 +263,6 @@ module olv_rpl_seq (
       nak_len_reg <= {LEN_W{1'b0}};
       timer_run_reg <= 1'b0;
       timer_count_reg <= {TIMER_W{1'b0}};
-      timer_seq_reg <= {SEQ_W{1'b0}};
     end else begin
       ack_reg <= ack_next;
       unseen_reg <= unseen_next;
@@ -279,7 +272,6 @@ module olv_rpl_seq (
       nak_len_reg <= nak_len_next;
       timer_run_reg <= timer_run_next;
       timer_count_reg <= timer_count_next;
-      timer_seq_reg <= timer_seq_next;
     end
   end
 

@@ -18,7 +18,6 @@ module olv_rpl_seq_checker (
     input logic [    `OLV_RPL_SEQ_W-1:0] unseen_reg,
     input logic [   `OLV_RPL_WINDOW-1:0] bitmap_reg,
     input logic                          timer_run_reg,
-    input logic [    `OLV_RPL_SEQ_W-1:0] timer_seq_reg,
     input logic                          gap
 );
 
@@ -47,7 +46,6 @@ module olv_rpl_seq_checker (
   logic [SEQ_W-1:0] unseen_dist;
   logic [SEQ_W-1:0] start_dist;
   logic [SEQ_W-1:0] end_dist;
-  logic [SEQ_W-1:0] timer_dist;
   logic [SEQ_W-1:0] ack_step;
   logic [SEQ_W-1:0] ack_before;
   logic [ STEP-1:0] ahead_before;
@@ -59,7 +57,6 @@ module olv_rpl_seq_checker (
   assign unseen_dist = unseen_reg - seq_ack;
   assign start_dist = nak_seq - seq_ack;
   assign end_dist = nak_seq + {2'b00, nak_len} + 1'b1 - seq_ack;
-  assign timer_dist = timer_seq_reg - seq_ack;
 
   // bits from a, and any bit set outside [a, n)
   always_comb begin
@@ -94,8 +91,9 @@ module olv_rpl_seq_checker (
   assert property (nak_valid |-> start_dist < unseen_dist + 1 && end_dist <= unseen_dist + 1 &&
       end_dist <= WINDOW_D && end_dist > start_dist);
 
-  a_timer_inside :
-  assert property (timer_run_reg |-> timer_dist < WINDOW_D);
+  // the NAK timer runs only while a number is missing
+  a_timer_missing :
+  assert property (timer_run_reg |-> unseen_dist != '0);
 
   // look-ups
   a_lookup_exclusive :
@@ -156,6 +154,5 @@ bind olv_rpl_seq olv_rpl_seq_checker u_seq_checker (
     .unseen_reg    (unseen_reg),
     .bitmap_reg    (bitmap_reg),
     .timer_run_reg (timer_run_reg),
-    .timer_seq_reg (timer_seq_reg),
     .gap           (gap)
 );

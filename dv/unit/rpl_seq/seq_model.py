@@ -48,8 +48,7 @@ class SeqModel:
 
     def nak_timeout(self, link_up, timeout):
         # nothing known missing after this cycle's advance: no repeat
-        return (self.timer_expire(link_up, timeout) and self.timer_seq >= self.ack
-                and self.unseen > self.moved_ack())
+        return self.timer_expire(link_up, timeout) and self.unseen > self.moved_ack()
 
     def outputs(self, inputs):
         """Port values in the cycle of these inputs."""
@@ -118,11 +117,12 @@ class SeqModel:
             seen["coalesce"] = 1
 
         # timer
+        # the timer runs while a number is missing, until a reaches n
+        reached = self.unseen <= moved
         if sent:
-            self.timer_run = True
+            self.timer_run = not reached
             self.timer_count = 0
-            self.timer_seq = self.pending[0]
-        elif self.timer_expire(link_up, timeout):
+        elif self.timer_expire(link_up, timeout) or reached:
             self.timer_run = False
         elif self.timer_run and link_up:
             self.timer_count += 1
