@@ -39,7 +39,7 @@ endif
 # the shipped builds that synthesis reads in the elaboration check
 ELAB_BUILDS = $(filter-out rpl_vc1 rpl_vc4 rpl_small,$(CHECK_BUILDS))
 
-.PHONY: all lint elab test coverage synth model mutants formal clean
+.PHONY: all lint elab test coverage synth model model-ablate mutants formal clean
 .PHONY: $(addprefix lint-,$(BUILDS) $(RPL_BUILDS)) $(addprefix elab-,$(BUILDS) $(RPL_BUILDS))
 
 all: lint elab test
@@ -143,6 +143,11 @@ pnr-xstart: pnr-layout
 
 model:
 	$(MAKE) -C model
+
+# model-ablate: each protection rule of the Olivares-RPL model taken out of
+# a copy, which must then fail as listed (outside CI)
+model-ablate:
+	$(MAKE) -C model ablate
 
 # mutants: every planted fault of dv/mutants/mutants.tsv, each on a copy of
 # the committed project, run against its named test

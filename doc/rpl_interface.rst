@@ -583,23 +583,23 @@ both, so a range can name flits that did arrive. Their replays are discarded
 as duplicates. The pending range goes out in the next DATA or ACK flit (an
 ACK flit is due at once) and ``CNT_NAK_TX`` counts one.
 
-The NAK timer starts when a NAK is sent and counts while ``ll_link_up`` is
-high. If the first number that NAK named is still not acknowledged after
-``NAK_TIMEOUT`` cycles and *n* is after *a*, the range [*a*, *n*) is NAKed
-again, ``CNT_NAK_TIMEOUT`` counts one and the timer starts again when it is
-sent. When *n* equals *a* nothing is known to be missing (the NAK came from
-a corrupt flit that carried no new sequence number, or the peer had nothing
-to send), so the timer stops and nothing is NAKed again. An idle link then
-falls silent, and a lost tail is still found by the peer's idle-sender ACK
-or its replay timer.
+The NAK timer starts when a NAK is sent, counts while ``ll_link_up`` is
+high, and stops when *a* reaches *n*, that is, when no number is known to
+be missing. If it reaches ``NAK_TIMEOUT``, the range [*a*, *n*) is NAKed
+again, ``CNT_NAK_TIMEOUT`` counts one and the timer starts again when that
+NAK is sent. A NAK of a number the peer has not used (after a corrupt flit
+that carried no new sequence number) is therefore not repeated, and an idle
+link falls silent. A lost tail is still found by the peer's idle-sender ACK
+or its replay timer. The timer does not stop when *a* passes the first
+number of its NAK, so a later number of the same NAK whose replay is lost
+again is NAKed again, rather than left to the peer's replay timer.
 
 While a NAK is pending and *a* moves past its first number, the first number
 moves up with *a*, so the range always lies in [*a*, *n*) and is at most 256
 long. Here and below, *s* is after *n* when it is 1 to 256 after *n*. Only
 new DATA flits and the ``SEQ`` of ACK flits move *n*. An ACK flit whose
 ``SEQ`` is more than 256 after *a* opens no gap, and no NAK is made while
-*n* is *a* + 256. The NAK timer stops when *a* passes the first number of
-its NAK.
+*n* is *a* + 256.
 
 Replay
 ------
@@ -928,7 +928,8 @@ stays up is not supported: an INIT with ``SEEN`` that the peer sent just
 before the reset could then arrive after it and let the reset end go
 RUNNING on stale flits of the peer's old run. The same holds for clearing
 ``ENABLE``, which must be followed by a link retraining, unless both ends
-are disabled.
+are disabled. The ``CREDIT`` values must be the same at every enable of an
+end while its peer stays enabled (see Model-checked cases).
 
 Latencies and bounds
 --------------------
@@ -977,5 +978,53 @@ Model-checked cases
 The INIT exchange, selective replay with lost, corrupt and dropped flits
 and lost ACK and NAK flits, the retry limit and the credit refresh are
 checked in a Murphi model with a small window and sequence space
-(``make model``). The model and what it leaves out are described at its
-top.
+(``make model``). One end sends three payloads on one VC through sequence
+numbers modulo 8, a window and replay buffer of 2 and a region of 2, with
+one fault of each kind (a corrupt or dropped flit, a silent loss, a
+link-down, and a reset of one end with its link). Payloads carry a ghost run
+number, so the model checks that every payload is delivered once and in
+order, that no flit of an old run is ever taken, that an end never flushes
+while its peer is in the run they share, that credits stay within the
+region, and that every state can still reach one where everything is
+delivered and acknowledged. The model and what it leaves out are described
+at its top.
+
+Each protection rule is a constant of the model, and ``make model-ablate``
+takes each out of a copy (about 15 minutes, outside CI).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule taken out
+     - Outcome of the copy
+   * - ``SEEN`` flag in INIT
+     - Fails: an end flushes while its peer is still in their run.
+   * - Only an INIT without ``SEEN`` flushes
+     - Fails, as above.
+   * - A running end answers an INIT with ``SEEN`` by an ACK flit
+     - Fails: one end is up, its ACK is lost, the other stays in INIT.
+   * - At most one retraining request until the acknowledgement advances
+     - Fails: a second request without an advance.
+   * - Credit refresh
+     - Fails: a credit return is lost and the sender has no credit left.
+   * - The NAK timer runs until *a* reaches *n*
+     - Fails: a NAK of an unused number is sent again for ever.
+   * - NAK from the next unseen number on a bad flit, the idle-sender ACK,
+       the replay on link-up, the coalesced NAK range, and the retry count
+       cleared on link-up and on the request
+     - Passes. These rules shorten recovery, which the untimed model can't
+       measure, and the timers still recover. The retry count also clears
+       when the acknowledgement advances, and a second request is blocked
+       anyway.
+   * - Replay timer
+     - Passes. While a DATA flit is unacknowledged its credit is out too,
+       and the ACK flit that carries the refresh request also carries
+       ``SEQ``, so the refresh finds a lost tail, later than the timer.
+   * - Reset of one end alone with the link kept up (the case the Reset
+       section rules out)
+     - Fails: a header of another run is taken.
+
+The model also found that the peer's region sizes are those of the last
+INIT received, which can predate a reset of the peer when the peer's first
+INIT after the reset is corrupt. Software must therefore program the same
+``CREDIT`` values at every enable of an end while its peer stays enabled.

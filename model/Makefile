@@ -1,7 +1,7 @@
 # Murphi models of the link protocol
 
 BUILD ?= ../build/spec
-MODELS := width l1 train
+MODELS := width l1 train rpl
 LIMIT := 300
 
 RUMUR ?= rumur
@@ -10,7 +10,7 @@ CFLAGS := -O2 -mcx16
 
 BINS := $(addprefix $(BUILD)/,$(addsuffix .bin,$(MODELS)))
 
-.PHONY: all clean
+.PHONY: all clean ablate
 .SECONDARY:
 
 # Every model runs on each call. A model passes only if it finishes inside
@@ -39,3 +39,7 @@ $(BUILD):
 
 clean:
 	rm -rf $(BUILD)
+
+# Each protection rule of the replay model taken out of a copy
+ablate:
+	sh rpl_ablate.sh $(BUILD)/ablate
