@@ -27,14 +27,19 @@ BUILDS = {
     "rpl_vc1": {"NUM_VC": 1, "REPLAY_DEPTH": 128, "RX_DEPTH": 128},
     "rpl_vc4": {"NUM_VC": 4, "REPLAY_DEPTH": 128, "RX_DEPTH": 128},
     "rpl_small": {"NUM_VC": 2, "REPLAY_DEPTH": 32, "RX_DEPTH": 32},
+    # two complete ports, each an Olivares-RPL over an Olivares-LPM
+    "stack": {"HAS_L0S": 1, "HAS_X2": 1, "HAS_RESIDENCY": 1, "NUM_VC": 2, "REPLAY_DEPTH": 128, "RX_DEPTH": 128},
 }
 
 # pair testbench top and design top of each block
-PAIR_TOPS = {"lpm": "olv_lpm_pair_tb", "rpl": "olv_rpl_pair_tb"}
-DESIGN_TOPS = {"lpm": "olv_lpm", "rpl": "olv_rpl"}
+PAIR_TOPS = {"lpm": "olv_lpm_pair_tb", "rpl": "olv_rpl_pair_tb", "stack": "olv_stack_tb"}
+DESIGN_TOPS = {"lpm": "olv_lpm", "rpl": "olv_rpl", "stack": "olv_port_tb"}
+BLOCKS = {"lpm": ["lpm"], "rpl": ["rpl"], "stack": ["lpm", "rpl"]}
 
 
 def block_of(build):
+    if build == "stack":
+        return "stack"
     return "rpl" if build.startswith("rpl") else "lpm"
 TARGET = 90.0
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage_exclusions.txt")
@@ -113,13 +118,15 @@ def benches_without_list():
 
 
 def design_files(block="lpm"):
-    """The RTL of the block's default file list, as absolute paths."""
+    """The RTL of the default file lists of the block, or of both blocks for
+    the stack, as absolute paths."""
     files = []
-    with open(os.path.join(ROOT, "rtl", "olv_%s.f" % block)) as handle:
-        for line in handle:
-            line = line.strip()
-            if line and not line.startswith(("//", "+", "-")):
-                files.append(os.path.join(ROOT, line))
+    for name in BLOCKS[block]:
+        with open(os.path.join(ROOT, "rtl", "olv_%s.f" % name)) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith(("//", "+", "-")):
+                    files.append(os.path.join(ROOT, line))
     return files
 
 
@@ -137,17 +144,25 @@ def top_parameters(top, files):
 def run_setup(run, out_dir):
     """Writes the run's file list and environment into its folder."""
     bench_files = []
+    if run.pair and run.block == "stack":
+        # the stack's top joins two ports, each its own testbench module
+        bench_files.append(os.path.join(ROOT, "dv", "tb", "olv_port_tb.sv"))
     if run.pair:
         bench_files.append(os.path.join(ROOT, "dv", "tb", run.top + ".sv"))
     if run.bench_dir:
         for pattern in ("*.sv", "*.v"):
             bench_files += sorted(glob.glob(os.path.join(run.bench_dir, pattern)))
     # each block's checkers bind to its own modules only
-    checkers = sorted(glob.glob(os.path.join(ROOT, "dv", "checkers", "olv_%s_*.sv" % run.block)))
+    checkers = []
+    for name in BLOCKS[run.block]:
+        checkers += sorted(glob.glob(os.path.join(ROOT, "dv", "checkers", "olv_%s_*.sv" % name)))
     files = design_files(run.block) + bench_files + checkers
 
     wanted = {} if run.lane_w is None else {"LANE_W": run.lane_w}
-    if run.pair and run.block == "lpm":
+    if run.pair and run.block == "stack":
+        wanted.update(BUILDS[run.build_a])
+        random_module = DESIGN_TOPS[run.block]
+    elif run.pair and run.block == "lpm":
         for prefix, build in (("A_", run.build_a), ("B_", run.build_b)):
             for key, value in BUILDS[build].items():
                 wanted[prefix + key] = value
