@@ -125,9 +125,12 @@ def main():
     for row, state, detail in outcomes:
         killed += state == "killed"
         print("%-4s %-9s %-22s %-14s %s" % (row["id"], state, "%s:%d" % (row["file"], row["line"]), row["test"], detail))
-    # a survivor accepted as equivalent must pass its proof again
+    # a survivor accepted as equivalent must pass its proof again; a waived
+    # one stands on its written reason
     accepted = read_accepted()
     for ident in list(accepted):
+        if accepted[ident].startswith("waived"):
+            continue
         if any(row["id"] == ident and state == "survived" for row, state, _ in outcomes):
             prover = os.path.join(ROOT, "dv", "mutants", "proofs", "prove.py")
             proof = subprocess.run([sys.executable, prover, ident], capture_output=True, text=True)
@@ -136,6 +139,10 @@ def main():
     # a row whose line is gone or that does not build leaves the table
     survivors = [row["id"] for row, state, _ in outcomes if state not in ("killed", "line gone", "build error")]
     open_survivors = [ident for ident in survivors if ident not in accepted]
+    waived = [ident for ident in accepted if accepted[ident].startswith("waived")]
+    if len(waived) > 2:
+        print("more than two rows waived: %s" % " ".join(waived))
+        open_survivors += waived
     print("%d of %d planted faults killed" % (killed, len(outcomes)))
     for ident in survivors:
         print("not killed: %s (%s)" % (ident, accepted.get(ident, "no test, proof or waiver")))

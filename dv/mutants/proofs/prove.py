@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Equivalence of a planted fault against the original unit, by an unbounded sby proof."""
+"""Equivalence of a planted fault against the original unit: an unbounded sby
+proof of a miter for Olivares-LPM rows, an eqy run for Olivares-RPL rows."""
 
 import argparse
 import os
@@ -94,11 +95,40 @@ def miter(module, params, found, qualified, assumed):
     return "\n".join(lines)
 
 
+# Olivares-RPL: gold and gate units read with the RAM wrappers as black
+# boxes, so the proof covers the unit's logic and the RAM's inputs.
+EQY_JOB = """[gold]
+read_verilog -I{rtl} {gold}
+read_verilog -lib {rtl}/olv_rpl_ram_1p.v {rtl}/olv_rpl_ram_1r1w.v {rtl}/olv_rpl_clock_gate.v {rtl}/olv_rpl_crc.v
+prep -top {module}
+
+[gate]
+read_verilog -I{rtl} {gate}
+read_verilog -lib {rtl}/olv_rpl_ram_1p.v {rtl}/olv_rpl_ram_1r1w.v {rtl}/olv_rpl_clock_gate.v {rtl}/olv_rpl_crc.v
+prep -top {module}
+
+[strategy simple]
+use sat
+depth 2
+"""
+
+
+def prove_eqy(row, work, original, planted_path, module):
+    job = os.path.join(work, row["id"] + ".eqy")
+    with open(job, "w") as handle:
+        handle.write(EQY_JOB.format(rtl=os.path.join(ROOT, "rtl"), gold=os.path.abspath(original),
+                                    gate=os.path.abspath(planted_path), module=module))
+    result = subprocess.run(["eqy", "-f", "-j", str(os.cpu_count() or 2), "-d", os.path.join(work, "eqy"), job],
+                            cwd=work, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+    return result.returncode
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("row")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "mut", "proofs"))
     args = parser.parse_args()
+    args.out = os.path.abspath(args.out)
 
     row = [entry for entry in mutants.read_table() if entry["id"] == args.row][0]
     work = os.path.join(args.out, row["id"])
@@ -118,6 +148,8 @@ def main():
         planted = handle.read()
     if planted == text:
         sys.exit("%s: fault not planted" % row["id"])
+    if module.startswith("olv_rpl"):
+        sys.exit(prove_eqy(row, work, original, copy, module))
     with open(os.path.join(work, "mutant.v"), "w") as handle:
         handle.write(re.sub(r"\bmodule %s\b" % module, "module %s_mutant" % module, planted, count=1))
 
