@@ -333,7 +333,7 @@ values.
 | INIT, both ends enabled, to `tl_up` at both | `INIT_INTERVAL` + 2*L* + 8 = 104 cycles | 57 to 89 cycles | `make test` |
 | Receive VC progress beside a stalled VC | 10 × `NUM_VC` = 20 cycles | 11 cycles | `make test` |
 | Self-checking tests, pair bench and unit benches | all pass | RPL_TESTS | `make test` |
-| Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | RPL_MUTANTS | `make mutants` |
+| Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent (m43, m45), 2 waived (m41, m60) | `make mutants` |
 
 Synthesis per unit (`make synth-rpl`, ASAP7 RVT, slow corner):
 
@@ -353,6 +353,28 @@ the full 3,125 ps. At the tool's default aim the same RTL missed by a few
 tens of picoseconds on the received-flit paths, though the tool's own
 layout estimate said the clock was met.
 
+### Stack bench
+
+The stack bench (`dv/tb/olv_stack_tb.sv`) joins two complete ports, each an
+Olivares-RPL over an Olivares-LPM connected by wires only
+(`dv/tb/olv_port_tb.sv`), through the Olivares-LPM bench's PHY-and-channel
+model, which it extends to corrupt data words on chosen lanes (one bit, a
+burst or a whole lane word). Random traffic on every VC runs through width
+changes (40 per seed), L0s, L1 entry and wake from either end, retraining
+by software and by the retry limit, fault trainings with flits lost in
+flight, data corruption, and a reset of one port while the other is in L1
+or in L0. Directed cases cover L1 entry with a stalled receiving consumer,
+a payload presented in each cycle around both commit points, a flit
+corrupted just before a downshift marker, and the retry limit while the
+peer discards data. The flit is 2,560 bits, so the LPM runs at `LANE_W` 320
+and every stack run is full width.
+
+| Figure at x8 | Limit | Measured | Make target |
+|---|---|---|---|
+| Throughput, saturated one-way traffic on one VC | at least 99 % | 100.00 % of 3,000 cycles | `make test` |
+| Single corrupt flit, presentation to delivery | 2*L* + `ACK_DELAY` + 16 = 46 cycles at the bench's *L* of 7 | 22 cycles (worst of 6) | `make test` |
+| INIT to `tl_up` at both ends | 86 cycles at *L* = 7 | 73 cycles | `make test` |
+
 ### Known issues
 
 - Line and branch coverage, formal proofs, layout, equivalence and
@@ -368,6 +390,16 @@ layout estimate said the clock was met.
 - The NAK-timeout rule for an idle link (design review, R11) is checked
   only by the sequence tracker's bench against its model, without a
   directed case.
+- Taken out of a copy of the Murphi model, five protection rules leave the
+  copy passing (NAK from the next unseen number, the idle-sender ACK, the
+  replay on link-up, the coalesced NAK range, the retry count cleared on
+  link-up and on the request) and so does the replay timer. They shorten
+  recovery, which the untimed model can't measure (interface
+  specification, section Model-checked cases).
+- The stack bench runs its channel at a latency of 7 cycles with the
+  Olivares-LPM bench's scaled timeouts, and corrupts only data words and
+  markers, never TRAIN, CFG or L1 blocks. The LPM's wake bounds are not
+  checked at the pins there.
 - In the unit benches of the link control, receive buffer, transmit and
   replay units, the Python model was written by the unit's designer, so a
   shared misreading of the specification would not show there. The pair
@@ -419,13 +451,16 @@ make lint elab test coverage formal mutants
   prints one line per proof with its engine and depth. A failed,
   undecided or missing proof, or a missing tool, fails the target.
 - `make model` runs the Murphi protocol models of both blocks (rumur,
-  outside CI).
+  outside CI). `make model-ablate` takes each protection rule of the
+  Olivares-RPL model out of a copy and checks that the copy fails, or
+  passes where the interface specification says so (about 15 minutes).
 - `make pnr` takes the default build through synthesis and layout and
   checks the result (see Layout). It runs outside CI.
 - `make mutants` applies each planted fault of `dv/mutants/mutants.tsv` to a
   copy of the committed project and runs its named test. It fails on a
-  fault that is neither killed nor listed with a passing equivalence proof
-  in `dv/mutants/accepted.tsv`.
+  fault that is neither killed nor listed in `dv/mutants/accepted.tsv` with
+  a passing equivalence proof or, for at most two rows, a waiver with its
+  reason (`dv/mutants/survivors.rst`).
 
 `TOP=olv_lpm_regs` (or another unit) runs `lint` and `elab` on that unit
 alone. Every output goes under `build/` (`BUILD=dir` moves it).
