@@ -253,6 +253,15 @@ class Bench:
         if self._loop_task is not None:
             self._loop_task.cancel()
             self._loop_task = None
+        # With the loop gone nothing moves the channels, so a flit left on
+        # s_flit would be taken again in every later cycle. Everything that
+        # carries flits is parked. A payload presented by the transaction
+        # layer stays presented, as the handshake rules require.
+        for port in self.ports:
+            port.flit_valid.set(0)
+            port.rx_drop.set(0)
+            port.flit_ready.set(0)
+            port.rx_ready.set(0)
 
     # per-cycle work
 

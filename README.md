@@ -390,13 +390,6 @@ and every stack run is full width.
 - The NAK-timeout rule for an idle link (design review, R11) is checked
   only by the sequence tracker's bench against its model, without a
   directed case.
-- `test_rpl_replay` on the `rpl_small` build (seed 1) fails one case,
-  `nak_during_run` with the NAK that takes the run back: port B's
-  `CNT_DUP` reads 74 where the bench counts 48 duplicate DATA flits taken.
-  The scoreboards pass, so no payload was lost or delivered twice. It
-  appeared when the NAK timer's stop rule changed, and it has not been
-  debugged yet, so whether the counter or the bench's count is wrong is
-  open. The run is marked known.
 - Taken out of a copy of the Murphi model, five protection rules leave the
   copy passing (NAK from the next unseen number, the idle-sender ACK, the
   replay on link-up, the coalesced NAK range, the retry count cleared on
