@@ -114,7 +114,7 @@ make target named beside it.
 | Downshift, `s_tx_ready` low beyond the flit in progress | 8 cycles | 2 cycles | `make test` |
 | Upshift, WACK at the receive lanes to the first new-width word | 16 cycles | 8 cycles | `make test` |
 | L0s exit, flit presented to its first word on the lanes | P0s exit latency + FTS count + 8 (36 and 37 cycles in the two runs) | 30 and 31 cycles | `make test` |
-| Self-checking tests, four shipped builds and a mixed pair | all pass | 800 passed, 0 failed, none marked known (55 runs) | `make test` |
+| Self-checking tests, four shipped builds and a mixed pair | all pass | 810 passed, 0 failed, none marked known (57 runs) | `make test` |
 | Line coverage of `rtl/olv_lpm*.v` | 90 % | 98.7 % (687 of 696), lowest file `olv_lpm_power_l1.v` at 94.9 % | `make coverage` |
 | Branch coverage of `rtl/olv_lpm*.v` | 90 % | 98.3 % (401 of 408), lowest file `olv_lpm_power_l1.v` at 91.7 % | `make coverage` |
 | Cover points (checker `cover property` and testbench) | every one hit | 23 of 23 checker points and 13 of 13 testbench points hit, nothing excluded | `make coverage` |
@@ -332,7 +332,8 @@ values.
 | Lost tail without a drop report, presentation to delivery | 3*L* + 2 × `ACK_DELAY` + 24 = 104 cycles | 73 cycles | `make test` |
 | INIT, both ends enabled, to `tl_up` at both | `INIT_INTERVAL` + 2*L* + 8 = 104 cycles | 57 to 89 cycles | `make test` |
 | Receive VC progress beside a stalled VC | 10 × `NUM_VC` = 20 cycles | 11 cycles | `make test` |
-| Self-checking tests, pair bench and unit benches | all pass | RPL_TESTS | `make test` |
+| Self-checking tests, pair bench and unit benches | all pass | 341 passed, 0 failed, none marked known (51 runs) | `make test` |
+| Self-checking tests, stack bench | all pass | 29 passed, 0 failed (14 runs, all at full width) | `make test` |
 | Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent (m43, m45), 2 waived (m41, m60) | `make mutants` |
 
 Synthesis per unit (`make synth-rpl`, ASAP7 RVT, slow corner):
@@ -461,6 +462,11 @@ make lint elab test coverage formal mutants
   fault that is neither killed nor listed in `dv/mutants/accepted.tsv` with
   a passing equivalence proof or, for at most two rows, a waiver with its
   reason (`dv/mutants/survivors.rst`).
+
+`.ci/run` runs `make lint elab test coverage formal mutants` and took 35
+minutes on a clean clone with 8 cores, against an aim of half an hour. The
+planted-fault runs of both blocks, with the two equivalence proofs that they
+repeat, take the largest share.
 
 `TOP=olv_lpm_regs` (or another unit) runs `lint` and `elab` on that unit
 alone. Every output goes under `build/` (`BUILD=dir` moves it).
