@@ -401,11 +401,11 @@ and every stack run is full width.
   Olivares-LPM bench's scaled timeouts, and corrupts only data words and
   markers, never TRAIN, CFG or L1 blocks. The LPM's wake bounds are not
   checked at the pins there.
-- In the unit benches of the link control, receive buffer, transmit and
-  replay units, the Python model was written by the unit's designer, so a
-  shared misreading of the specification would not show there. The pair
-  bench and the directed tests were written from the specification
-  without the RTL.
+- In the unit benches of the link control, receive buffer, sequence
+  tracker, transmit and replay units, the Python model was written by the
+  unit's designer, so a shared misreading of the specification would not
+  show there. The pair and stack benches and the directed tests were
+  written from the specification without the RTL.
 
 ### Builds
 
