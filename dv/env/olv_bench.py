@@ -11,6 +11,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
 from olv_blocks import Block
+from olv_bench_base import BenchBase, Driven
 from olv_const import (
     BT_CFG,
     BT_FTS,
@@ -161,22 +162,6 @@ class PortSignals:
             setattr(self, name, getattr(dut, prefix + name))
 
 
-class Driven:
-    """An input signal written only when its value changes."""
-
-    __slots__ = ("handle", "value")
-
-    def __init__(self, handle, value):
-        self.handle = handle
-        self.value = value
-        handle.value = value
-
-    def set(self, value):
-        if value != self.value:
-            self.value = value
-            self.handle.value = value
-
-
 class Port:
     """One olv_lpm instance with its link layer and PHY lanes."""
 
@@ -248,7 +233,7 @@ class Port:
         self.agent = agent
 
 
-class Bench:
+class Bench(BenchBase):
     def __init__(self, dut, seed=None, lane_w=None, timeouts=None, variant=0):
         self.dut = dut
         self.log = logging.getLogger("olv.bench")
@@ -373,46 +358,6 @@ class Bench:
         slots = 4
         port.peer.scoreboard.allow_drops_until(self.cycle + cycles + 4 * slots + 16)
 
-    async def release_with_access(self, port, address, write_value=None):
-        """Release reset with an APB access whose setup phase is the first cycle out of reset.
-
-        Returns pready, pslverr and prdata as sampled in the access phase.
-        """
-        handles = {name: getattr(self.dut, port.prefix + "s_apb_" + name) for name in
-                   ("psel", "penable", "pwrite", "paddr", "pwdata", "pready", "pslverr", "prdata")}
-        start = self.cycle + 1
-        seen = {}
-
-        def setup():
-            port.rst_n.set(1)
-            handles["psel"].value = 1
-            handles["penable"].value = 0
-            handles["pwrite"].value = int(write_value is not None)
-            handles["paddr"].value = address
-            handles["pwdata"].value = write_value or 0
-
-        def access():
-            handles["penable"].value = 1
-
-        def finish():
-            handles["psel"].value = 0
-            handles["penable"].value = 0
-            handles["pwrite"].value = 0
-
-        def sample(cycle):
-            if cycle == start + 1:
-                seen["pready"] = int(handles["pready"].value)
-                seen["pslverr"] = int(handles["pslverr"].value)
-                seen["prdata"] = handles["prdata"].value.to_unsigned()
-                self.hooks.remove(sample)
-
-        self.at(start, setup)
-        self.at(start + 1, access)
-        self.at(start + 2, finish)
-        self.hooks.append(sample)
-        await self.wait_until(lambda: "pready" in seen and self.cycle >= start + 2, 10, "first APB access")
-        return seen
-
     def write_at(self, port, cycle, address, value):
         """An APB write whose setup phase is driven in exactly this cycle.
 
@@ -448,22 +393,6 @@ class Bench:
     def assert_reset(self, port):
         port.rst_n.set(0)
 
-    async def cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
-        self.check_errors()
-
-    def progress(self):
-        self.last_progress = self.cycle
-
-    def check_errors(self):
-        if self.errors:
-            raise CheckError("; ".join(self.errors[:5]))
-
-    def fail(self, text):
-        self.errors.append("cycle %d: %s" % (self.cycle, text))
-        self.log.error("cycle %d: %s", self.cycle, text)
-
     # per-cycle work
 
     async def _cycle_loop(self):
@@ -496,9 +425,6 @@ class Bench:
             if self.cycle > self.cycle_limit:
                 self.fail("cycle limit reached")
                 self.cycle_limit += 1000000
-
-    def at(self, cycle, action):
-        self.actions.setdefault(cycle, []).append(action)
 
     def _drive_port(self, port):
         quiesced = port.quiesce_req or port.agent.ack
@@ -715,15 +641,6 @@ class Bench:
 
     # waiting
 
-    async def wait_until(self, condition, limit, what):
-        start = self.cycle
-        while not condition():
-            if self.cycle - start > limit:
-                raise CheckError("%s not reached within %d cycles" % (what, limit))
-            await RisingEdge(self.dut.clk)
-            self.check_errors()
-        return self.cycle - start
-
     async def wait_link_up(self, limit):
         return await self.wait_until(lambda: self.a.link_up and self.b.link_up, limit, "link up at both ports")
 
@@ -759,12 +676,6 @@ class Bench:
                     % (board.summary(), board.outstanding(self.cycle), head, board.credit, port.source.valid)
                 )
             raise CheckError("%s: %s" % (error, "; ".join(details)))
-
-    def cover(self, name):
-        self.covered[name] = self.covered.get(name, 0) + 1
-        # one line per hit in the run folder, merged by the coverage target
-        with open("covers.txt", "a") as handle:
-            handle.write(name + "\n")
 
     def final_checks(self):
         self.check_errors()

@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
+from olv_bench_base import BenchBase, Driven
 from rpl_channel import Channel, Link
 from rpl_flit import CRC_LO, T_ACK, T_DATA, T_INIT, Flit
 from rpl_model import (
@@ -68,22 +69,6 @@ class Settings:
     def value(self, name, default):
         value = getattr(self, name)
         return default if value is None else value
-
-
-class Driven:
-    """An input written only when its value changes."""
-
-    __slots__ = ("handle", "value")
-
-    def __init__(self, handle, value):
-        self.handle = handle
-        self.value = value
-        handle.value = value
-
-    def set(self, value):
-        if value != self.value:
-            self.value = value
-            self.handle.value = value
 
 
 class Port:
@@ -146,7 +131,7 @@ class Port:
         return self.model.state
 
 
-class Bench:
+class Bench(BenchBase):
     def __init__(self, dut, variant=0, latency=16):
         self.dut = dut
         self.log = logging.getLogger("rpl.bench")
@@ -516,51 +501,9 @@ class Bench:
             self.log.info("trace cycle %d %s sends %s%s", cycle, port.name, flit, extra)
         return flit
 
-    def at(self, cycle, action):
-        self.actions.setdefault(cycle, []).append(action)
-
     def set_reset(self, port, level):
         """Drives rst_n from the next falling edge, like every other input, so it never races a rising edge."""
         self.at(self.cycle + 1, lambda: port.rst_n.set(level))
-
-    # waiting and checks
-
-    async def cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
-        self.check_errors()
-
-    async def idle(self, count):
-        """Waits with nothing expected to move, which the watchdog must not count."""
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
-            self.progress()
-        self.check_errors()
-
-    async def wait_until(self, condition, limit, what):
-        start = self.cycle
-        while not condition():
-            if self.cycle - start > limit:
-                raise CheckError("%s not reached within %d cycles" % (what, limit))
-            await RisingEdge(self.dut.clk)
-            self.check_errors()
-        return self.cycle - start
-
-    def progress(self):
-        self.last_progress = self.cycle
-
-    def check_errors(self):
-        if self.errors:
-            raise CheckError("; ".join(self.errors[:5]))
-
-    def fail(self, text):
-        self.errors.append("cycle %d: %s" % (self.cycle, text))
-        self.log.error("cycle %d: %s", self.cycle, text)
-
-    def cover(self, name):
-        self.covered[name] = self.covered.get(name, 0) + 1
-        with open("covers.txt", "a") as handle:
-            handle.write(name + "\n")
 
     # registers
 
@@ -577,43 +520,6 @@ class Bench:
         await port.apb.write(address, value)
         await RisingEdge(self.dut.clk)
         self.progress()
-
-    async def release_with_access(self, port, address, write_value=None):
-        """Releases reset with an APB access whose setup phase is the first cycle out of reset."""
-        handles = {name: getattr(self.dut, port.prefix + "s_apb_" + name) for name in
-                   ("psel", "penable", "pwrite", "paddr", "pwdata", "pready", "pslverr", "prdata")}
-        start = self.cycle + 1
-        seen = {}
-
-        def setup():
-            port.rst_n.set(1)
-            handles["psel"].value = 1
-            handles["penable"].value = 0
-            handles["pwrite"].value = int(write_value is not None)
-            handles["paddr"].value = address
-            handles["pwdata"].value = write_value or 0
-
-        def access():
-            handles["penable"].value = 1
-
-        def finish():
-            handles["psel"].value = 0
-            handles["penable"].value = 0
-            handles["pwrite"].value = 0
-
-        def sample(cycle):
-            if cycle == start + 1:
-                seen["pready"] = int(handles["pready"].value)
-                seen["pslverr"] = int(handles["pslverr"].value)
-                seen["prdata"] = handles["prdata"].value.to_unsigned()
-                self.hooks.remove(sample)
-
-        self.at(start, setup)
-        self.at(start + 1, access)
-        self.at(start + 2, finish)
-        self.hooks.append(sample)
-        await self.wait_until(lambda: "pready" in seen and self.cycle >= start + 2, 10, "first APB access")
-        return seen
 
     # episodes
 

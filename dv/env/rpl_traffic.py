@@ -2,6 +2,7 @@
 
 from collections import deque
 
+from olv_link import CheckError  # noqa: F401, the one check failure of every bench
 from rpl_flit import PAYLOAD_W
 
 # payload layout: direction tag, VC, index within the VC, then filler
@@ -10,10 +11,6 @@ INDEX_LO = 10
 INDEX_W = 32
 FILL_LO = 48
 FILL_W = PAYLOAD_W - FILL_LO
-
-
-class CheckError(AssertionError):
-    pass
 
 
 def payload_fields(data):

@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
+from olv_bench_base import BenchBase, Driven
 from olv_bench import BenchTimeouts
 from olv_const import (
     BT_CFG,
@@ -39,22 +40,6 @@ from stack_phy import StackChannel
 CLOCK_PERIOD_NS = 4
 ALL_P1 = 0xAAAA
 TAGS = {"A": 0xA5, "B": 0x5B}
-
-
-class Driven:
-    """An input written only when its value changes."""
-
-    __slots__ = ("handle", "value")
-
-    def __init__(self, handle, value):
-        self.handle = handle
-        self.value = value
-        handle.value = value
-
-    def set(self, value):
-        if value != self.value:
-            self.value = value
-            self.handle.value = value
 
 
 class StackPort:
@@ -141,7 +126,7 @@ class StackPort:
         self.rx_block_watchers = []
 
 
-class StackBench:
+class StackBench(BenchBase):
     def __init__(self, dut, variant=0):
         self.dut = dut
         self.log = logging.getLogger("stack.bench")
@@ -538,48 +523,13 @@ class StackBench:
                 watcher(self.cycle + 1, data & 0xFF)
         rx_port.next_rx = (data, ctrl, lock, ALL_LANES & ~(far_drive & detect))
 
-    def at(self, cycle, action):
-        self.actions.setdefault(cycle, []).append(action)
-
-    # waiting and checks
-
-    async def cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
-        self.check_errors()
-
-    async def idle(self, count):
-        """Waits where nothing is expected to move, which the watchdog must not count."""
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
-            self.progress()
-        self.check_errors()
-
-    async def wait_until(self, condition, limit, what):
-        start = self.cycle
-        while not condition():
-            if self.cycle - start > limit:
-                raise CheckError("%s not reached within %d cycles" % (what, limit))
-            await RisingEdge(self.dut.clk)
-            self.check_errors()
-        return self.cycle - start
+    # waiting
 
     def running(self):
         return all(port.link_up and port.tl_up for port in self.ports)
 
     async def wait_running(self, limit, what):
         return await self.wait_until(self.running, limit, "L0 and a running RPL at both ends after %s" % what)
-
-    def progress(self):
-        self.last_progress = self.cycle
-
-    def check_errors(self):
-        if self.errors:
-            raise CheckError("; ".join(self.errors[:5]))
-
-    def fail(self, text):
-        self.errors.append("cycle %d: %s" % (self.cycle, text))
-        self.log.error("cycle %d: %s", self.cycle, text)
 
     def record(self, name):
         """A reached point of the stack, logged at the end and kept in covers.txt of the run folder.
