@@ -36,11 +36,6 @@ PAIR_TOPS = {"lpm": "olv_lpm_pair_tb", "rpl": "olv_rpl_pair_tb", "stack": "olv_s
 DESIGN_TOPS = {"lpm": "olv_lpm", "rpl": "olv_rpl", "stack": "olv_port_tb"}
 BLOCKS = {"lpm": ["lpm"], "rpl": ["rpl"], "stack": ["lpm", "rpl"]}
 
-
-def block_of(build):
-    if build == "stack":
-        return "stack"
-    return "rpl" if build.startswith("rpl") else "lpm"
 TARGET = 90.0
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage_exclusions.txt")
 VERILATOR_ARGS = [
@@ -51,6 +46,12 @@ VERILATOR_ARGS = [
     # these levels than at the default -Os and still runs fast.
     "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0",
 ]
+
+
+def block_of(build):
+    if build == "stack":
+        return "stack"
+    return "rpl" if build.startswith("rpl") else "lpm"
 
 
 class Run:
@@ -158,21 +159,15 @@ def run_setup(run, out_dir):
         checkers += sorted(glob.glob(os.path.join(ROOT, "dv", "checkers", "olv_%s_*.sv" % name)))
     files = design_files(run.block) + bench_files + checkers
 
+    # The LPM pair testbench takes a build per port, the other tops one build.
     wanted = {} if run.lane_w is None else {"LANE_W": run.lane_w}
-    if run.pair and run.block == "stack":
-        wanted.update(BUILDS[run.build_a])
-        random_module = DESIGN_TOPS[run.block]
-    elif run.pair and run.block == "lpm":
+    if run.pair and run.block == "lpm":
         for prefix, build in (("A_", run.build_a), ("B_", run.build_b)):
             for key, value in BUILDS[build].items():
                 wanted[prefix + key] = value
-        random_module = DESIGN_TOPS[run.block]
-    elif run.pair:
-        wanted.update(BUILDS[run.build_a])
-        random_module = DESIGN_TOPS[run.block]
     else:
         wanted.update(BUILDS[run.build_a])
-        random_module = run.top
+    random_module = DESIGN_TOPS[run.block] if run.pair else run.top
     declared = top_parameters(run.top, files)
     parameters = {key: value for key, value in wanted.items() if key in declared}
 
