@@ -40,17 +40,26 @@ endif
 ELAB_BUILDS = $(filter-out rpl_vc1 rpl_vc4 rpl_small,$(CHECK_BUILDS))
 
 .PHONY: all lint elab test coverage synth model model-ablate mutants formal clean
-.PHONY: $(addprefix lint-,$(BUILDS) $(RPL_BUILDS)) $(addprefix elab-,$(BUILDS) $(RPL_BUILDS))
+.PHONY: $(addprefix lint-,$(BUILDS) $(RPL_BUILDS)) $(addprefix elab-,$(BUILDS) $(RPL_BUILDS)) lint-format
 
 all: lint elab test
 
 # lint: Verilator and slang on every shipped build and the Olivares-RPL
-# test builds
-lint: $(addprefix lint-,$(CHECK_BUILDS))
+# test builds, and the formatter's check of every RTL and synthesis view
+lint: $(addprefix lint-,$(CHECK_BUILDS)) lint-format
 
 $(addprefix lint-,$(BUILDS) $(RPL_BUILDS)): lint-%:
 	verilator --lint-only -Wall $(call LINT_WAIVERS,$*) -f $(FILE_LIST_$*) --top-module $(call CHECK_TOP,$*)
 	slang --quiet -Werror -f $(FILE_LIST_$*) --top $(call CHECK_TOP,$*)
+
+# A file that the formatter would change is listed, and fails the target.
+FORMAT_FILES = $(wildcard rtl/*.v rtl/*.vh syn/*.v)
+
+lint-format:
+	@failed=0; for file in $(FORMAT_FILES); do \
+		verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "not formatted: $$file"; failed=1; }; \
+	done; \
+	[ $$failed = 0 ] && echo "formatted: $(words $(FORMAT_FILES)) files"
 
 # elab: synthesis reads each shipped build and refuses latches, loops,
 # undriven and multiply driven nets

@@ -64,23 +64,23 @@ module olv_rpl #(
   localparam NUM_CNT = `OLV_RPL_NUM_CNT;
 
   // configuration
-  wire                          cfg_enable;
-  wire                          cfg_split_ok;
-  wire [      NUM_VC*CNT_W-1:0] cfg_credit;
+  wire                            cfg_enable;
+  wire                            cfg_split_ok;
+  wire [        NUM_VC*CNT_W-1:0] cfg_credit;
   wire [`OLV_RPL_ACK_DELAY_W-1:0] cfg_ack_delay;
-  wire [           TIMER_W-1:0] cfg_replay_timeout;
-  wire [           TIMER_W-1:0] cfg_nak_timeout;
-  wire [           TIMER_W-1:0] cfg_refresh_timeout;
-  wire [           TIMER_W-1:0] cfg_init_interval;
-  wire [  `OLV_RPL_RETRY_W-1:0] cfg_retry_limit;
+  wire [             TIMER_W-1:0] cfg_replay_timeout;
+  wire [             TIMER_W-1:0] cfg_nak_timeout;
+  wire [             TIMER_W-1:0] cfg_refresh_timeout;
+  wire [             TIMER_W-1:0] cfg_init_interval;
+  wire [    `OLV_RPL_RETRY_W-1:0] cfg_retry_limit;
 
   // layer state
-  wire [`OLV_RPL_STATE_W-1:0] state;
-  wire                        running;
-  wire                        rx_enable;
-  wire                        flush;
-  wire                        peer_init_seen;
-  wire [  NUM_VC*CNT_W-1:0] local_size;
+  wire [    `OLV_RPL_STATE_W-1:0] state;
+  wire                            running;
+  wire                            rx_enable;
+  wire                            flush;
+  wire                            peer_init_seen;
+  wire [        NUM_VC*CNT_W-1:0] local_size;
 
   // transmit scheduling
   wire [       NUM_VC*SLOT_W-1:0] tx_slot;
@@ -91,77 +91,77 @@ module olv_rpl #(
   wire [               CNT_W-1:0] hdr_credit_count;
   wire                            hdr_refresh;
   wire                            tx_load;
-  wire [`OLV_RPL_TYPE_W-1:0]      tx_load_type;
+  wire [     `OLV_RPL_TYPE_W-1:0] tx_load_type;
   wire                            tx_data_load;
   wire [                VC_W-1:0] tx_data_vc;
   wire [              SLOT_W-1:0] tx_data_slot;
   wire                            tx_nak_sent;
 
   // replay buffer
-  wire [    SEQ_W-1:0] next_seq;
-  wire                 window_open;
-  wire                 replay_busy;
-  wire                 replay_empty;
-  wire                 retrain_blocked;
-  wire                 rp_valid;
-  wire                 rp_take;
-  wire [    SEQ_W-1:0] rp_seq;
-  wire [     VC_W-1:0] rp_vc;
-  wire [   SLOT_W-1:0] rp_slot;
-  wire [PAYLOAD_W-1:0] rp_payload;
+  wire [               SEQ_W-1:0] next_seq;
+  wire                            window_open;
+  wire                            replay_busy;
+  wire                            replay_empty;
+  wire                            retrain_blocked;
+  wire                            rp_valid;
+  wire                            rp_take;
+  wire [               SEQ_W-1:0] rp_seq;
+  wire [                VC_W-1:0] rp_vc;
+  wire [              SLOT_W-1:0] rp_slot;
+  wire [           PAYLOAD_W-1:0] rp_payload;
 
   // received flit, decoded in the cycle it is presented
-  wire                 rx_write;
-  wire [    SEQ_W-1:0] rx_seq;
-  wire [     VC_W-1:0] rx_vc;
-  wire [   SLOT_W-1:0] rx_slot;
-  wire [PAYLOAD_W-1:0] rx_payload;
-  wire                 rx_hdr_ok;
-  wire                 rx_ack_flit;
-  wire                 rx_dup;
-  wire                 rx_bad;
-  wire [    SEQ_W-1:0] rx_ack;
-  wire                 rx_nak_valid;
-  wire [    SEQ_W-1:0] rx_nak_seq;
-  wire [NAK_LEN_W-1:0] rx_nak_len;
-  wire                 rx_credit_valid;
-  wire [     VC_W-1:0] rx_credit_vc;
-  wire [    CNT_W-1:0] rx_credit_count;
-  wire                 rx_refresh;
-  wire                 rx_init;
-  wire                 rx_init_seen;
-  wire [NUM_VC*CNT_W-1:0] rx_init_credit;
+  wire                            rx_write;
+  wire [               SEQ_W-1:0] rx_seq;
+  wire [                VC_W-1:0] rx_vc;
+  wire [              SLOT_W-1:0] rx_slot;
+  wire [           PAYLOAD_W-1:0] rx_payload;
+  wire                            rx_hdr_ok;
+  wire                            rx_ack_flit;
+  wire                            rx_dup;
+  wire                            rx_bad;
+  wire [               SEQ_W-1:0] rx_ack;
+  wire                            rx_nak_valid;
+  wire [               SEQ_W-1:0] rx_nak_seq;
+  wire [           NAK_LEN_W-1:0] rx_nak_len;
+  wire                            rx_credit_valid;
+  wire [                VC_W-1:0] rx_credit_vc;
+  wire [               CNT_W-1:0] rx_credit_count;
+  wire                            rx_refresh;
+  wire                            rx_init;
+  wire                            rx_init_seen;
+  wire [        NUM_VC*CNT_W-1:0] rx_init_credit;
 
   // window and slot look-ups for the received flit
-  wire seq_new;
-  wire seq_dup;
-  wire slot_busy;
+  wire                            seq_new;
+  wire                            seq_dup;
+  wire                            slot_busy;
 
   // sequence tracker
-  wire [    SEQ_W-1:0] seq_ack;
-  wire                 nak_valid;
-  wire [    SEQ_W-1:0] nak_seq;
-  wire [NAK_LEN_W-1:0] nak_len;
+  wire [               SEQ_W-1:0] seq_ack;
+  wire                            nak_valid;
+  wire [               SEQ_W-1:0] nak_seq;
+  wire [           NAK_LEN_W-1:0] nak_len;
 
   // receive buffer
-  wire [NUM_VC*CNT_W-1:0] freed;
-  wire                    rxbuf_empty;
+  wire [        NUM_VC*CNT_W-1:0] freed;
+  wire                            rxbuf_empty;
 
   // events
-  wire ev_up;
-  wire ev_flush;
-  wire ev_refresh;
-  wire ev_credit_err;
-  wire ev_crc;
-  wire ev_drop;
-  wire ev_proto;
-  wire ev_nak_rx;
-  wire ev_replay;
-  wire ev_replay_timer;
-  wire ev_retrain;
-  wire ev_ack_err;
-  wire ev_nak_timeout;
-  wire [NUM_CNT-1:0] events;
+  wire                            ev_up;
+  wire                            ev_flush;
+  wire                            ev_refresh;
+  wire                            ev_credit_err;
+  wire                            ev_crc;
+  wire                            ev_drop;
+  wire                            ev_proto;
+  wire                            ev_nak_rx;
+  wire                            ev_replay;
+  wire                            ev_replay_timer;
+  wire                            ev_retrain;
+  wire                            ev_ack_err;
+  wire                            ev_nak_timeout;
+  wire [             NUM_CNT-1:0] events;
 
   // registers
   olv_rpl_regs #(

@@ -202,8 +202,8 @@ module olv_rpl_rxbuf #(
   // not take one. Counting from the last transfer instead lets a stalled VC
   // ahead of a VC with alternating ready pass its turn on to a third VC
   // for ever.
-  reg  [  VC_W-1:0] pick;
-  reg               pick_found;
+  reg [VC_W-1:0] pick;
+  reg            pick_found;
 
   always @(*) begin
     pick = {VC_W{1'b0}};

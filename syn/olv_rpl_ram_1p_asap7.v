@@ -33,7 +33,7 @@ module olv_rpl_ram_1p #(
   // address register and its mux, not a register of the full width. A write
   // takes the port, so rd_data is not valid in the cycle after a write. The
   // replay unit never writes while its read flit is presented.
-  reg  [ADDR_W-1:0] held_addr;
+  reg [ADDR_W-1:0] held_addr;
 
   always @(posedge clk) begin
     if (rd_en) begin
@@ -41,13 +41,13 @@ module olv_rpl_ram_1p #(
     end
   end
 
-  wire [ ADDR_W-1:0] address = wr_en ? wr_addr : rd_en ? rd_addr : held_addr;
-  wire [ FULL_W-1:0] address_full = {{(FULL_W - ADDR_W) {1'b0}}, address};
-  wire [ BANK_W-1:0] bank = address_full[FULL_W-1:MACRO_ADDR_W];
+  wire [  ADDR_W-1:0] address = wr_en ? wr_addr : rd_en ? rd_addr : held_addr;
+  wire [  FULL_W-1:0] address_full = {{(FULL_W - ADDR_W) {1'b0}}, address};
+  wire [  BANK_W-1:0] bank = address_full[FULL_W-1:MACRO_ADDR_W];
   wire [PADDED_W-1:0] write_word = {{(PADDED_W - WIDTH) {1'b0}}, wr_data};
 
   // bank of the last access, for the output mux
-  reg  [ BANK_W-1:0] bank_reg;
+  reg  [  BANK_W-1:0] bank_reg;
 
   always @(posedge clk) begin
     bank_reg <= bank;

@@ -33,7 +33,7 @@ module olv_rpl_ram_1r1w #(
   // cycle. The receive buffer never writes the slot it presents. We don't
   // skip the re-read on such a write: that would put the received flit's
   // write decision on every read enable.
-  reg  [ADDR_W-1:0] held_addr;
+  reg [ADDR_W-1:0] held_addr;
 
   always @(posedge clk) begin
     if (rd_en) begin

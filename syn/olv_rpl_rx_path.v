@@ -28,12 +28,12 @@ module olv_rpl_rx_path #(
     output wire [`OLV_RPL_PAYLOAD_W-1:0] m_rx_data,
 
     // from the other units
-    input wire [       `OLV_RPL_STATE_W-1:0] state,
-    input wire                               rx_enable,
-    input wire                               flush,
-    input wire [NUM_VC*`OLV_RPL_CNT_W-1:0]   local_size,
-    input wire [       `OLV_RPL_TIMER_W-1:0] cfg_nak_timeout,
-    input wire                               tx_nak_sent,
+    input wire [     `OLV_RPL_STATE_W-1:0] state,
+    input wire                             rx_enable,
+    input wire                             flush,
+    input wire [NUM_VC*`OLV_RPL_CNT_W-1:0] local_size,
+    input wire [     `OLV_RPL_TIMER_W-1:0] cfg_nak_timeout,
+    input wire                             tx_nak_sent,
 
     // decoded flit
     output wire                             rx_hdr_ok,
@@ -51,10 +51,10 @@ module olv_rpl_rx_path #(
     output wire [NUM_VC*`OLV_RPL_CNT_W-1:0] rx_init_credit,
 
     // sequence tracker and receive buffer state
-    output wire [    `OLV_RPL_SEQ_W-1:0] seq_ack,
-    output wire                          nak_valid,
-    output wire [    `OLV_RPL_SEQ_W-1:0] nak_seq,
-    output wire [`OLV_RPL_NAK_LEN_W-1:0] nak_len,
+    output wire [       `OLV_RPL_SEQ_W-1:0] seq_ack,
+    output wire                             nak_valid,
+    output wire [       `OLV_RPL_SEQ_W-1:0] nak_seq,
+    output wire [   `OLV_RPL_NAK_LEN_W-1:0] nak_len,
     output wire [NUM_VC*`OLV_RPL_CNT_W-1:0] freed,
     output wire                             rxbuf_empty,
 
