@@ -549,7 +549,9 @@ acknowledgement is *a*:
 A protocol error discards the whole flit, its common fields included, counts
 in ``CNT_PROTO`` and sets ``IRQ_STATUS`` bit 4. A flit of type 0 with a good
 CRC is a protocol error too. The common fields of a good ACK flit are always
-taken.
+taken. Its ``ACK`` value or credit return, when out of range (see Credits and
+Replay), is then ignored alone and counted as a protocol error, and the other
+fields of the flit still act.
 
 A new DATA flit is written straight into its VC's region at its slot. The
 receive buffer delivers each VC in slot order, so each VC's payloads reach
