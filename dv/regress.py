@@ -31,6 +31,14 @@ BUILDS = {
     "stack": {"HAS_L0S": 1, "HAS_X2": 1, "HAS_RESIDENCY": 1, "NUM_VC": 2, "REPLAY_DEPTH": 128, "RX_DEPTH": 128},
 }
 
+# The shipped and small Olivares-RPL builds and the stack with the RAM wrappers' macro
+# mappings of syn/ in place of their behavioural models, on the macro models
+# of dv/models.
+MACRO_BUILDS = {"rpl_macro": "rpl", "rpl_small_macro": "rpl_small", "stack_macro": "stack"}
+MACRO_VIEWS = {"olv_rpl_ram_1p.v": "syn/olv_rpl_ram_1p_asap7.v", "olv_rpl_ram_1r1w.v": "syn/olv_rpl_ram_1r1w_asap7.v"}
+for macro_build, plain_build in MACRO_BUILDS.items():
+    BUILDS[macro_build] = BUILDS[plain_build]
+
 # pair testbench top and design top of each block
 PAIR_TOPS = {"lpm": "olv_lpm_pair_tb", "rpl": "olv_rpl_pair_tb", "stack": "olv_stack_tb"}
 DESIGN_TOPS = {"lpm": "olv_lpm", "rpl": "olv_rpl", "stack": "olv_port_tb"}
@@ -49,7 +57,7 @@ VERILATOR_ARGS = [
 
 
 def block_of(build):
-    if build == "stack":
+    if build.startswith("stack"):
         return "stack"
     return "rpl" if build.startswith("rpl") else "lpm"
 
@@ -131,6 +139,16 @@ def design_files(block="lpm"):
     return files
 
 
+def macro_files(files):
+    """The file list with the RAM wrappers' macro mappings in place of their
+    behavioural models, and the macro models added."""
+    mapped = []
+    for path in files:
+        view = MACRO_VIEWS.get(os.path.basename(path))
+        mapped.append(os.path.join(ROOT, view) if view else path)
+    return mapped + sorted(glob.glob(os.path.join(ROOT, "dv", "models", "*.v")))
+
+
 def top_parameters(top, files):
     """Parameter names in the header of module top."""
     pattern = re.compile(r"\bmodule\s+%s\b\s*(#\s*\((.*?)\)\s*)?\(" % re.escape(top), re.S)
@@ -158,6 +176,8 @@ def run_setup(run, out_dir):
     for name in BLOCKS[run.block]:
         checkers += sorted(glob.glob(os.path.join(ROOT, "dv", "checkers", "olv_%s_*.sv" % name)))
     files = design_files(run.block) + bench_files + checkers
+    if run.build_a in MACRO_BUILDS:
+        files = macro_files(files)
 
     # The LPM pair testbench takes a build per port, the other tops one build.
     wanted = {} if run.lane_w is None else {"LANE_W": run.lane_w}
