@@ -383,8 +383,17 @@ and every stack run is full width.
   `make formal` cover Olivares-LPM only.
 - The RAM macro mappings read the last read address again in every idle
   cycle to hold their data, which narrows the wrappers' contract (design
-  description, RAM wrappers). They have not been simulated, since the
-  platform has no models of the macros.
+  description, RAM wrappers). They are simulated only in five runs of
+  `make test`, on our own models of the four macros (`dv/models`):
+  `test_rpl_traffic` and `test_rpl_replay` on the shipped and the small
+  build, and `test_stack_traffic`, each with seed 1 (builds `rpl_macro`,
+  `rpl_small_macro` and `stack_macro`). Every other run uses the
+  behavioural wrappers. The models are written from the platform's Liberty
+  and LEF views, which give no read data outside a read, so the models
+  return unknown data after an idle cycle or a write. The polarity of the
+  enables and of the regfile's write mask is assumed. The simulator starts
+  the layer in two states, where an unknown read word becomes a drawn
+  value, and a copy of either mapping without the re-read fails the runs.
 - The receive switching bound of 10 × `NUM_VC` cycles is argued for
   consumers whose ready is high at least once in every 8 cycles and tested
   with periodic patterns. It is not proved.
@@ -500,7 +509,10 @@ MODULE  TOP  LANE_W  BUILD  SEED  [known]
 where `BUILD` is `default`, `no_l0s`, `no_x2` or `no_residency`, or two of
 them as `A/B` for the two ports of the pair testbench, or one of the
 Olivares-RPL builds `rpl`, `rpl_vc1`, `rpl_vc4` and `rpl_small`, whose
-lines take `-` for `LANE_W`. A unit bench folder
+lines take `-` for `LANE_W`, or `stack` for the stack bench. The builds
+`rpl_macro`, `rpl_small_macro` and `stack_macro` are `rpl`, `rpl_small` and
+`stack` with the RAM wrappers' macro mappings of `syn/` and the macro
+models of `dv/models` in place of the behavioural wrappers. A unit bench folder
 holds its cocotb module, the list and any HDL wrapper it needs. The run gets
 the top parameters that its top declares, and the environment variables
 `OLV_SEED`, `OLV_LANE_W` and `OLV_BUILD`. A line marked `known` is a listed
