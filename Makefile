@@ -150,6 +150,32 @@ pnr-xstart: pnr-layout
 	$(GATE_SIM) xstart $(PNR_NETLIST) $(PNR_DIR)/xstart_synth
 	$(GATE_SIM) xstart $(PNR_ROUTED) $(PNR_DIR)/xstart_routed
 
+# pnr-rpl-gate and pnr-rpl-xstart: the Olivares-RPL netlist at gate level,
+# with the RAM macro models. pnr-rpl-gate runs one pair test with corrupt
+# and dropped flits, both layers the synthesized netlist. pnr-rpl-xstart
+# releases the synthesized netlist from reset with every flop unknown. The
+# routed netlist is not checked, since Olivares-RPL has no layout target yet.
+PNR_RPL_DIR = $(BUILD)/pnr_rpl
+PNR_RPL_NETLIST = $(PNR_RPL_DIR)/synth/olv_rpl_synth.v
+RPL_GATE_TEST = test_rpl_perf 'corrupt_recovery$$' 1
+
+.PHONY: pnr-rpl-gate pnr-rpl-xstart pnr-rpl-gate-synth
+
+# Synthesis of the shipped build for these two checks alone. It goes when
+# pnr-rpl-synth writes the same netlist.
+pnr-rpl-gate-synth:
+	rm -rf $(PNR_RPL_DIR)/synth
+	mkdir -p $(PNR_RPL_DIR)/synth
+	$(SYNTH_RPL) $(FILE_LIST_rpl) syn/olv_rpl.sdc $(PNR_RPL_DIR)/synth $(PNR_SYNTH_THREADS) olv_rpl \
+		$(SYNTH_LIBS) $(SYNTH_RPL_MACRO_LIBS) \
+		> $(PNR_RPL_DIR)/synth/synth.log 2>&1 || (tail -20 $(PNR_RPL_DIR)/synth/synth.log; exit 1)
+
+pnr-rpl-gate: pnr-rpl-gate-synth
+	$(GATE_SIM) rpl-pair $(PNR_RPL_NETLIST) $(PNR_RPL_DIR)/gate $(RPL_GATE_TEST)
+
+pnr-rpl-xstart: pnr-rpl-gate-synth
+	$(GATE_SIM) rpl-xstart $(PNR_RPL_NETLIST) $(PNR_RPL_DIR)/xstart_synth
+
 model:
 	$(MAKE) -C model
 
