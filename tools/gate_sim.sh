@@ -57,12 +57,16 @@ case $mode in
     module=$4
     test=$5
     seed=$6
+    # The Olivares-RPL netlist starts from unknown flops and macro words, in
+    # four states, so read data that a macro model leaves unknown stays so.
     if [ "$top" = olv_rpl ]; then
       lane_w=-
       build=rpl
+      random_module=
     else
       lane_w=320
       build=default
+      random_module=olv_lpm
     fi
     echo "$root/dv/tb/${top}_pair_tb.sv" >>"$run_dir/sources.f"
     cat >"$run_dir/run.env" <<ENV
@@ -71,7 +75,7 @@ OLV_MODULE=$module
 OLV_SEED=$seed
 OLV_LANE_W=$lane_w
 OLV_BUILD=$build
-OLV_RANDOM_MODULE=$top
+OLV_RANDOM_MODULE=$random_module
 OLV_PYTHONPATH=$root/dv/env:$root/dv/tests
 COCOTB_TEST_FILTER=$test
 ENV

@@ -16,6 +16,12 @@ libpython=$(cocotb-config --libpython)
 # a run that hangs is stopped and counts as failed (exit 124)
 run_timeout=${OLV_RUN_TIMEOUT:-1200}
 
+# random two-state start of the design, unless no module is named
+two_state=()
+if [ -n "${OLV_RANDOM_MODULE:-}" ]; then
+  two_state=(--two-state=random:"$OLV_SEED" --two-state-module "$OLV_RANDOM_MODULE")
+fi
+
 cd "$run_dir"
 rm -f results.xml status
 touch begin
@@ -36,8 +42,7 @@ env \
   --seed "$OLV_SEED" \
   --threads 1 \
   --build-threads 1 \
-  --two-state=random:"$OLV_SEED" \
-  --two-state-module "$OLV_RANDOM_MODULE" \
+  "${two_state[@]}" \
   ${POPPY_WAVES:+-vcd "$run_dir/waves.vcd"} \
   </dev/null >sim.log 2>&1
 echo $? >status
