@@ -335,6 +335,8 @@ values.
 | Self-checking tests, pair bench and unit benches | all pass | 341 passed, 0 failed, none marked known (51 runs) | `make test` |
 | Self-checking tests, stack bench | all pass | 29 passed, 0 failed (14 runs, all at full width) | `make test` |
 | Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent (m43, m45), 2 waived (m41, m60) | `make mutants` |
+| Gate-level pair test of the synthesized netlist, both layers, from unknown flops (`test_rpl_perf` `corrupt_recovery`, seed 1) | passes | passed: 382 payloads in 4,331 ns (about 1,080 cycles), each corrupt and dropped flit delivered after 40 cycles | `make pnr-rpl-gate` |
+| Control outputs after reset from unknown flops | all known | all known for 64 cycles after reset, synthesized netlist | `make pnr-rpl-xstart` |
 
 Synthesis per unit (`make synth-rpl`, ASAP7 RVT, slow corner):
 
@@ -378,9 +380,15 @@ and every stack run is full width.
 
 ### Known issues
 
-- Line and branch coverage, formal proofs, layout, equivalence and
-  gate-level checks of Olivares-RPL are not done. `make coverage` and
-  `make formal` cover Olivares-LPM only.
+- Line and branch coverage, formal proofs, layout and equivalence checks
+  of Olivares-RPL are not done. `make coverage` and `make formal` cover
+  Olivares-LPM only. The gate-level checks (`make pnr-rpl-gate`,
+  `make pnr-rpl-xstart`) run on the synthesized netlist only, and their
+  pair test is one test case. On a copy of either RAM mapping that reads
+  nothing in idle cycles, that netlist test still passed, and so did every
+  case of `test_rpl_perf` and `test_rpl_replay` on the RTL (seeds 1 and 2)
+  by the bench's own checks. Only the bound checkers and `test_rpl_traffic`
+  caught the two copies (see the next issue).
 - The RAM macro mappings read the last read address again in every idle
   cycle to hold their data, which narrows the wrappers' contract (design
   description, RAM wrappers). They are simulated only in five runs of
@@ -393,7 +401,9 @@ and every stack run is full width.
   return unknown data after an idle cycle or a write. The polarity of the
   enables and of the regfile's write mask is assumed. The simulator starts
   the layer in two states, where an unknown read word becomes a drawn
-  value, and a copy of either mapping without the re-read fails the runs.
+  value. A copy of the one-port mapping without the re-read failed
+  `test_rpl_traffic` (`random_faults`), and a copy of the two-port mapping
+  failed the traffic, replay and stack runs of the shipped build.
 - The receive switching bound of 10 × `NUM_VC` cycles is argued for
   consumers whose ready is high at least once in every 8 cycles and tested
   with periodic patterns. It is not proved.
@@ -464,6 +474,13 @@ make lint elab test coverage formal mutants
   outside CI). `make model-ablate` takes each protection rule of the
   Olivares-RPL model out of a copy and checks that the copy fails, or
   passes where the interface specification says so (about 15 minutes).
+- `make pnr-rpl-gate` and `make pnr-rpl-xstart` synthesize the shipped
+  Olivares-RPL build and run two gate-level checks on the netlist, with the
+  RAM macro models: a pair test with corrupt and dropped flits on two
+  netlists, and the release from reset with every flop unknown
+  (`dv/gate/olv_rpl_xstart_tb.sv`). Both start from unknown flops and
+  macro words, took under a minute together on two cores and run outside
+  CI.
 - `make pnr` takes the default build through synthesis and layout and
   checks the result (see Layout). It runs outside CI.
 - `make mutants` applies each planted fault of `dv/mutants/mutants.tsv` to a
