@@ -137,10 +137,36 @@ negative or above the peer's region size, every VC's count is returned in
 every 2 × ``NUM_VC`` headers, and the one-port RAM is never read and written
 in one cycle.
 
+RAM macros and netlists
+-----------------------
+
+The RAM wrappers' macro mappings run on our own models of the four ASAP7
+macros (``dv/models``) in the builds ``rpl_macro``, ``rpl_small_macro`` and
+``stack_macro``: ``test_rpl_traffic`` and ``test_rpl_replay`` on the shipped
+and the small build, and ``test_stack_traffic``, each with seed 1. The
+models take the pins and clocks of the Liberty views and give read data
+after the clock edge of the read. Where the Liberty gives no value, after a
+write to the one-port macro and after an edge without a read enable, they
+give X, so only the mappings' re-read of the last address keeps
+``rd_data``. The register-file model writes under its bit mask.
+
+The synthesized netlist of the shipped build runs with the cell models and
+the same macro models, starting from unknown flops and RAM words.
+``make pnr-rpl-gate`` runs ``test_rpl_perf`` ``corrupt_recovery`` (seed 1)
+with both layers netlists. ``make pnr-rpl-xstart`` releases the netlist
+from reset with its inputs at rest and checks that every control output
+(valids, readies, credits, ``m_rx_vc``, ``tl_up``, ``tl_flushed``, the
+quiesce acknowledgement, the retraining request, the APB ready and error,
+and the interrupt) is known from the last edge in reset through 64 cycles
+after it.
+
 Not covered yet
 ---------------
 
 Line and branch coverage of the Olivares-RPL RTL is not measured, and its
 checkers' cover points are not counted by ``make coverage``. No property is
-proved formally. The RAM macro mappings, the synthesized netlist and the
-layout are not simulated or checked.
+proved formally. The layout is not run, so the routed netlist is not
+simulated, and the synthesized netlist is not compared with the RTL,
+either output for output or by equivalence. The macro mappings' banked
+forms (a replay buffer over 256 entries, a receive buffer over 128) are
+used by no build and not simulated.
