@@ -167,6 +167,13 @@ Line and branch coverage of the Olivares-RPL RTL is not measured, and its
 checkers' cover points are not counted by ``make coverage``. No property is
 proved formally. The layout is not run, so the routed netlist is not
 simulated, and the synthesized netlist is not compared with the RTL,
-either output for output or by equivalence. The macro mappings' banked
-forms (a replay buffer over 256 entries, a receive buffer over 128) are
-used by no build and not simulated.
+either output for output or by equivalence. No build in the test lists
+has a receive buffer of 256 entries, the only size at which the receive
+mapping uses two banks of macros. One probe ran that size, with a replay
+buffer of 256, on the mappings and on the behavioural wrappers
+(``test_rpl_traffic`` and ``test_rpl_replay``, seed 1). Both gave the same
+results: the traffic test passed, and of the replay cases only
+``lost_credit_refresh`` failed, finding the credit of VC 0 back before the
+refresh. That case loses the credit returns for a fixed 150 cycles, which
+by our reading a region of 128 payloads outlasts, so later returns get
+through.
