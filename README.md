@@ -332,9 +332,11 @@ values.
 | Lost tail without a drop report, presentation to delivery | 3*L* + 2 × `ACK_DELAY` + 24 = 104 cycles | 73 cycles | `make test` |
 | INIT, both ends enabled, to `tl_up` at both | `INIT_INTERVAL` + 2*L* + 8 = 104 cycles | 57 to 89 cycles | `make test` |
 | Receive VC progress beside a stalled VC | 10 × `NUM_VC` = 20 cycles | 11 cycles | `make test` |
-| Self-checking tests, pair bench and unit benches | all pass | 341 passed, 0 failed, none marked known (51 runs) | `make test` |
-| Self-checking tests, stack bench | all pass | 29 passed, 0 failed (14 runs, all at full width) | `make test` |
+| Self-checking tests, pair bench and unit benches | all pass | 379 passed, 0 failed, none marked known (55 runs, four on the RAM macro mappings) | `make test` |
+| Self-checking tests, stack bench | all pass | 31 passed, 0 failed (15 runs, all at full width, one on the RAM macro mappings) | `make test` |
 | Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent (m43, m45), 2 waived (m41, m60) | `make mutants` |
+| Gate-level pair test of the synthesized netlist, both layers, from unknown flops (`test_rpl_perf` `corrupt_recovery`, seed 1) | passes | passed: 382 payloads in 4,331 ns (about 1,080 cycles), each corrupt and dropped flit delivered after 40 cycles | `make pnr-rpl-gate` |
+| Control outputs after reset from unknown flops | all known | all known for 64 cycles after reset, synthesized netlist | `make pnr-rpl-xstart` |
 
 Synthesis per unit (`make synth-rpl`, ASAP7 RVT, slow corner):
 
@@ -378,13 +380,30 @@ and every stack run is full width.
 
 ### Known issues
 
-- Line and branch coverage, formal proofs, layout, equivalence and
-  gate-level checks of Olivares-RPL are not done. `make coverage` and
-  `make formal` cover Olivares-LPM only.
+- Line and branch coverage, formal proofs, layout and equivalence checks
+  of Olivares-RPL are not done. `make coverage` and `make formal` cover
+  Olivares-LPM only. The gate-level checks (`make pnr-rpl-gate`,
+  `make pnr-rpl-xstart`) run on the synthesized netlist only, and their
+  pair test is one test case. On a copy of either RAM mapping that reads
+  nothing in idle cycles, that netlist test still passed, and so did every
+  case of `test_rpl_perf` and `test_rpl_replay` on the RTL (seeds 1 and 2)
+  by the bench's own checks. Only the bound checkers and `test_rpl_traffic`
+  caught the two copies (see the next issue).
 - The RAM macro mappings read the last read address again in every idle
   cycle to hold their data, which narrows the wrappers' contract (design
-  description, RAM wrappers). They have not been simulated, since the
-  platform has no models of the macros.
+  description, RAM wrappers). They are simulated only in five runs of
+  `make test`, on our own models of the four macros (`dv/models`):
+  `test_rpl_traffic` and `test_rpl_replay` on the shipped and the small
+  build, and `test_stack_traffic`, each with seed 1 (builds `rpl_macro`,
+  `rpl_small_macro` and `stack_macro`). Every other run uses the
+  behavioural wrappers. The models are written from the platform's Liberty
+  and LEF views, which give no read data outside a read, so the models
+  return unknown data after an idle cycle or a write. The polarity of the
+  enables and of the regfile's write mask is assumed. The simulator starts
+  the layer in two states, where an unknown read word becomes a drawn
+  value. A copy of the one-port mapping without the re-read failed
+  `test_rpl_traffic` (`random_faults`), and a copy of the two-port mapping
+  failed the traffic, replay and stack runs of the shipped build.
 - The receive switching bound of 10 × `NUM_VC` cycles is argued for
   consumers whose ready is high at least once in every 8 cycles and tested
   with periodic patterns. It is not proved.
@@ -455,6 +474,13 @@ make lint elab test coverage formal mutants
   outside CI). `make model-ablate` takes each protection rule of the
   Olivares-RPL model out of a copy and checks that the copy fails, or
   passes where the interface specification says so (about 15 minutes).
+- `make pnr-rpl-gate` and `make pnr-rpl-xstart` synthesize the shipped
+  Olivares-RPL build and run two gate-level checks on the netlist, with the
+  RAM macro models: a pair test with corrupt and dropped flits on two
+  netlists, and the release from reset with every flop unknown
+  (`dv/gate/olv_rpl_xstart_tb.sv`). Both start from unknown flops and
+  macro words, took under a minute together on two cores and run outside
+  CI.
 - `make pnr` takes the default build through synthesis and layout and
   checks the result (see Layout). It runs outside CI.
 - `make mutants` applies each planted fault of `dv/mutants/mutants.tsv` to a
@@ -500,7 +526,10 @@ MODULE  TOP  LANE_W  BUILD  SEED  [known]
 where `BUILD` is `default`, `no_l0s`, `no_x2` or `no_residency`, or two of
 them as `A/B` for the two ports of the pair testbench, or one of the
 Olivares-RPL builds `rpl`, `rpl_vc1`, `rpl_vc4` and `rpl_small`, whose
-lines take `-` for `LANE_W`. A unit bench folder
+lines take `-` for `LANE_W`, or `stack` for the stack bench. The builds
+`rpl_macro`, `rpl_small_macro` and `stack_macro` are `rpl`, `rpl_small` and
+`stack` with the RAM wrappers' macro mappings of `syn/` and the macro
+models of `dv/models` in place of the behavioural wrappers. A unit bench folder
 holds its cocotb module, the list and any HDL wrapper it needs. The run gets
 the top parameters that its top declares, and the environment variables
 `OLV_SEED`, `OLV_LANE_W` and `OLV_BUILD`. A line marked `known` is a listed
