@@ -77,11 +77,18 @@ module olv_rpl_rx #(
   wire              crc_ok;
   wire              active;
   wire              flit;
-  wire              good;
   wire [TYPE_W-1:0] flit_type;
-  wire              data_flit;
+  wire              data_type;
+  wire              ack_type;
   wire              slot_ok;
   reg  [ CNT_W-1:0] vc_size;
+
+  // classes before the CRC check
+  wire              data_handled;
+  wire              write_class;
+  wire              dup_class;
+  wire              ack_class;
+  wire              proto_class;
 
   // ready from the second cycle after reset
   always @(posedge clk) begin
@@ -105,8 +112,9 @@ module olv_rpl_rx #(
   // flit qualification
   assign active = (state != `OLV_RPL_ST_DISABLED);
   assign flit = s_flit_valid && s_flit_ready_reg && active;
-  assign good = flit && crc_ok;
   assign flit_type = s_flit_data[`OLV_RPL_H_TYPE];
+  assign data_type = (flit_type == `OLV_RPL_T_DATA);
+  assign ack_type = (flit_type == `OLV_RPL_T_ACK);
 
   // header fields
   assign rx_seq = s_flit_data[`OLV_RPL_H_SEQ];
@@ -142,23 +150,29 @@ module olv_rpl_rx #(
     end
   end
 
-  // DATA flit classes
+  // The window and slot look-ups come from the header bits, so they settle
+  // well before the CRC tree does. Every strobe below is a class decided from
+  // the header alone, ANDed with the CRC check as the last gate.
   assign slot_ok = ({1'b0, rx_slot} < vc_size);
-  assign data_flit = good && rx_enable && (flit_type == `OLV_RPL_T_DATA);
+  assign data_handled = flit && rx_enable && data_type && slot_ok;
+  assign write_class = data_handled && seq_new && !slot_busy;
+  assign dup_class = data_handled && seq_dup;
+  assign ack_class = flit && rx_enable && ack_type;
+  assign proto_class = (flit && rx_enable && data_type && !write_class && !dup_class) ||
+      (flit && (flit_type == `OLV_RPL_T_NONE));
 
-  assign rx_write = data_flit && slot_ok && seq_new && !slot_busy;
-  assign rx_dup = data_flit && slot_ok && seq_dup;
-  assign rx_ack_flit = good && rx_enable && (flit_type == `OLV_RPL_T_ACK);
-  assign rx_hdr_ok = rx_write || rx_dup || rx_ack_flit;
-
-  // INIT flit
-  assign rx_init = good && (flit_type == `OLV_RPL_T_INIT);
+  // classes that pass the CRC check
+  assign rx_write = crc_ok && write_class;
+  assign rx_dup = crc_ok && dup_class;
+  assign rx_ack_flit = crc_ok && ack_class;
+  assign rx_hdr_ok = crc_ok && (write_class || dup_class || ack_class);
+  assign rx_init = crc_ok && flit && (flit_type == `OLV_RPL_T_INIT);
 
   // events
   assign ev_crc = flit && !crc_ok;
   assign ev_drop = ll_rx_drop && active;
   assign rx_bad = rx_enable && (ev_crc || ev_drop);
-  assign ev_proto = (data_flit && !rx_write && !rx_dup) || (good && (flit_type == `OLV_RPL_T_NONE));
-  assign ev_nak_rx = rx_hdr_ok && rx_nak_valid;
+  assign ev_proto = crc_ok && proto_class;
+  assign ev_nak_rx = crc_ok && rx_nak_valid && (write_class || dup_class || ack_class);
 
 endmodule
