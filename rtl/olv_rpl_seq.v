@@ -4,10 +4,13 @@
 
 // We keep one received bit per sequence number of the window [a, a+256),
 // indexed by the number modulo 256, and move the cumulative acknowledgement a
-// over up to 8 set bits a cycle. The next unseen number n follows the highest
-// DATA or ACK sequence number seen, and every gap behind it, corrupt flit or
-// drop report is merged into the one pending NAK range. A NAK timer started by
-// each NAK sent repeats [a, n) when the first number it named is still missing.
+// over up to 8 set bits a cycle. The 8 bits from a, and the step over them,
+// are also kept in registers, so the advance and the NAK range start from
+// flops rather than from a look-up of the bitmap. The next unseen number n
+// follows the highest DATA or ACK sequence number seen, and every gap behind
+// it, corrupt flit or drop report is merged into the one pending NAK range. A
+// NAK timer started by each NAK sent repeats [a, n) when the first number it
+// named is still missing.
 module olv_rpl_seq (
     input wire clk,
     input wire rst_n,
@@ -45,65 +48,71 @@ module olv_rpl_seq (
   localparam DIST_W = 9;
   localparam STEP = 8;
   localparam STEP_W = 4;
+  // bitmap rows of 16 bits
+  localparam ROW = 16;
+  localparam ROW_W = 4;
 
-  reg  [   SEQ_W-1:0] ack_reg;
-  reg  [   SEQ_W-1:0] ack_next;
-  reg  [   SEQ_W-1:0] unseen_reg;
-  reg  [   SEQ_W-1:0] unseen_next;
-  reg  [  WINDOW-1:0] bitmap_reg;
-  reg  [  WINDOW-1:0] bitmap_next;
-  reg                 nak_pend_reg;
-  reg                 nak_pend_next;
-  reg  [   SEQ_W-1:0] nak_start_reg;
-  reg  [   SEQ_W-1:0] nak_start_next;
-  reg  [   LEN_W-1:0] nak_len_reg;
-  reg  [   LEN_W-1:0] nak_len_next;
-  reg                 timer_run_reg;
-  reg                 timer_run_next;
-  reg  [ TIMER_W-1:0] timer_count_reg;
-  reg  [ TIMER_W-1:0] timer_count_next;
+  reg  [  SEQ_W-1:0] ack_reg;
+  reg  [  SEQ_W-1:0] ack_next;
+  reg  [  SEQ_W-1:0] unseen_reg;
+  reg  [  SEQ_W-1:0] unseen_next;
+  reg  [ WINDOW-1:0] bitmap_reg;
+  reg  [ WINDOW-1:0] bitmap_next;
+  reg  [   STEP-1:0] ahead_reg;
+  reg  [   STEP-1:0] ahead_next;
+  reg  [ STEP_W-1:0] step_reg;
+  reg                nak_pend_reg;
+  reg                nak_pend_next;
+  reg  [  SEQ_W-1:0] nak_start_reg;
+  reg  [  SEQ_W-1:0] nak_start_next;
+  reg  [ DIST_W-1:0] nak_end_reg;
+  reg  [ DIST_W-1:0] nak_end_next;
+  reg                timer_run_reg;
+  reg                timer_run_next;
+  reg  [TIMER_W-1:0] timer_count_reg;
+  reg  [TIMER_W-1:0] timer_count_next;
 
   // distances from a
-  wire [   SEQ_W-1:0] rx_dist_full;
-  wire [  DIST_W-1:0] rx_dist;
-  wire [  DIST_W-1:0] unseen_dist;
-  wire [  DIST_W-1:0] nak_end;
-  wire [  DIST_W-1:0] start_dist;
-  wire [  DIST_W-1:0] end_dist;
+  wire [  SEQ_W-1:0] rx_dist_full;
+  wire [ DIST_W-1:0] rx_dist;
+  wire [ DIST_W-1:0] unseen_dist;
+  wire [ DIST_W-1:0] start_dist;
+  wire [ DIST_W-1:0] end_dist;
 
   // acknowledgement step
-  wire [2*WINDOW-1:0] bitmap_twice;
-  wire [    STEP-1:0] ahead;
-  reg  [  STEP_W-1:0] step;
-  wire [   SEQ_W-1:0] ack_moved;
-  wire [  WINDOW-1:0] ack_onehot;
-  wire [  WINDOW-1:0] passed           [0:STEP-1];
-  reg  [  WINDOW-1:0] clear_mask;
-  wire [  WINDOW-1:0] set_mask;
+  wire [   STEP-1:0] far;
+  wire [ 2*STEP-1:0] ahead_pair;
+  reg  [   STEP-1:0] ahead_moved;
+  wire [ STEP_W-1:0] step;
+  wire [  SEQ_W-1:0] ack_moved;
+  wire [ WINDOW-1:0] ack_onehot;
+  wire [ WINDOW-1:0] passed           [0:STEP-1];
+  reg  [ WINDOW-1:0] clear_mask;
+  wire [ WINDOW-1:0] set_mask;
+  wire [ DIST_W-1:0] moved_dist;
+  wire [   STEP-1:0] ahead_set;
 
   // next unseen number and gaps
-  wire                rx_bit;
-  wire                data_past;
-  wire                data_gap;
-  wire                ack_in_reach;
-  wire                ack_gap;
-  wire                gap;
-  wire                bad_nak;
+  wire               rx_bit;
+  wire               data_past;
+  wire               data_gap;
+  wire               ack_in_reach;
+  wire               ack_gap;
+  wire               gap;
+  wire               bad_nak;
 
   // NAK timer
-  wire                timer_due;
-  wire                timer_expire;
-  wire                timer_passed;
-  wire                start_passed;
+  wire               timer_due;
+  wire               timer_expire;
+  wire               timer_passed;
+  wire               start_passed;
 
   // pending NAK range
-  wire                keep;
-  wire [  DIST_W-1:0] keep_start;
-  wire [  DIST_W-1:0] timer_end;
-  wire [   LEN_W-1:0] old_end;
-  reg  [   LEN_W-1:0] range_start;
-  reg  [   LEN_W-1:0] range_end;
-  wire [   LEN_W-1:0] range_len;
+  wire               keep;
+  wire [ DIST_W-1:0] keep_start;
+  wire [ DIST_W-1:0] timer_end;
+  wire [ DIST_W-1:0] old_end;
+  wire               rx_beyond;
 
   // look-up of the received number
   assign rx_dist_full = rx_seq - ack_reg;
@@ -112,25 +121,65 @@ module olv_rpl_seq (
   assign seq_new = (rx_dist_full[SEQ_W-1:INDEX_W] == 2'd0) && !rx_bit;
   assign seq_dup = ((rx_dist_full[SEQ_W-1:INDEX_W] == 2'd0) && rx_bit) || rx_dist_full[SEQ_W-1];
 
-  // acknowledgement step over the 8 bits from a
-  assign bitmap_twice = {bitmap_reg, bitmap_reg};
-  assign ahead = bitmap_twice[{1'b0, ack_reg[INDEX_W-1:0]}+:STEP];
-
-  always @(*) begin : ones_count
+  // number of set bits from bit 0 up to the first clear one
+  function [STEP_W-1:0] run_length;
+    input [STEP-1:0] bits;
     integer index;
-    step = STEP[STEP_W-1:0];
-    for (index = STEP - 1; index >= 0; index = index - 1) begin
-      if (!ahead[index]) begin
-        step = index[STEP_W-1:0];
+    begin
+      run_length = STEP[STEP_W-1:0];
+      for (index = STEP - 1; index >= 0; index = index - 1) begin
+        if (!bits[index]) begin
+          run_length = index[STEP_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // The step over the 8 bits from a is worked out a cycle ahead and kept in
+  // step_reg, so the NAK range starts from a flop. The bits passed are taken
+  // from ahead_reg, which keeps the 256-bit clear mask off the step's flops.
+  assign step = step_reg;
+
+  assign ack_moved = ack_reg + {{(SEQ_W - STEP_W) {1'b0}}, step};
+
+  // The next 8 bits are read from the bitmap at a+8 in parallel with the
+  // step, and the bits from the new a are picked from both bytes at the end.
+  // A step never passes a clear bit, so the number written in this cycle is
+  // at or past the new a.
+  genvar far_bit;
+  generate
+    for (far_bit = 0; far_bit < STEP; far_bit = far_bit + 1) begin : g_far
+      localparam [INDEX_W-1:0] AFTER = STEP + far_bit;
+      wire [INDEX_W-1:0] index = ack_reg[INDEX_W-1:0] + AFTER;
+
+      assign far[far_bit] = bitmap_reg[index];
+    end
+  endgenerate
+
+  assign ahead_pair = {far, ahead_reg};
+
+  always @(*) begin : ahead_pick
+    integer shift;
+    ahead_moved = far;
+    for (shift = 0; shift < STEP; shift = shift + 1) begin
+      if (step == shift[STEP_W-1:0]) begin
+        ahead_moved = ahead_pair[shift+:STEP];
       end
     end
   end
 
-  assign ack_moved  = ack_reg + {{(SEQ_W - STEP_W) {1'b0}}, step};
+  assign moved_dist = rx_dist - {{(DIST_W - STEP_W) {1'b0}}, step};
 
-  // bits passed by a, and the bit written
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < STEP; bit_index = bit_index + 1) begin : g_ahead_set
+      localparam [DIST_W-1:0] AT = bit_index;
+      assign ahead_set[bit_index] = rx_write && (moved_dist == AT);
+    end
+  endgenerate
+
+  // bits passed by a
   assign ack_onehot = {{(WINDOW - 1) {1'b0}}, 1'b1} << ack_reg[INDEX_W-1:0];
-  assign set_mask   = {{(WINDOW - 1) {1'b0}}, rx_write} << rx_seq[INDEX_W-1:0];
 
   genvar offset;
   generate
@@ -141,7 +190,7 @@ module olv_rpl_seq (
       end else begin : g_rest
         assign rotated = {ack_onehot[WINDOW-1-offset:0], ack_onehot[WINDOW-1:WINDOW-offset]};
       end
-      assign passed[offset] = (offset < step) ? rotated : {WINDOW{1'b0}};
+      assign passed[offset] = (&ahead_reg[offset:0]) ? rotated : {WINDOW{1'b0}};
     end
   endgenerate
 
@@ -153,12 +202,25 @@ module olv_rpl_seq (
     end
   end
 
+  // The bit written is decoded in rows and columns of 16, and rx_write, which
+  // comes late, gates only the 16 rows, not all 256 bits.
+  wire [ROW-1:0] write_row = {{(ROW - 1) {1'b0}}, rx_write} << rx_seq[INDEX_W-1:ROW_W];
+  wire [ROW-1:0] write_column = {{(ROW - 1) {1'b0}}, 1'b1} << rx_seq[ROW_W-1:0];
+
+  genvar row;
+  generate
+    for (row = 0; row < ROW; row = row + 1) begin : g_set_row
+      assign set_mask[row*ROW+:ROW] = write_column & {ROW{write_row[row]}};
+    end
+  endgenerate
+
   // gaps behind a DATA or ACK flit past n
   assign unseen_dist = unseen_reg[DIST_W-1:0] - ack_reg[DIST_W-1:0];
   assign data_past = (rx_dist >= unseen_dist);
-  assign data_gap = rx_write && (rx_dist > unseen_dist);
+  assign rx_beyond = (rx_dist > unseen_dist);
+  assign data_gap = rx_write && rx_beyond;
   assign ack_in_reach = (rx_dist_full <= WINDOW);
-  assign ack_gap = rx_ack_flit && ack_in_reach && (rx_dist > unseen_dist);
+  assign ack_gap = rx_ack_flit && ack_in_reach && rx_beyond;
   assign gap = data_gap || ack_gap;
 
   // A drop with n already at the end of the window is not NAKed, because
@@ -176,9 +238,8 @@ module olv_rpl_seq (
   assign timer_expire = timer_due && (unseen_dist > {{(DIST_W - STEP_W) {1'b0}}, step});
 
   // pending range, as distances from a
-  assign nak_end = nak_start_reg[DIST_W-1:0] + {1'b0, nak_len_reg} + 1'b1;
   assign start_dist = nak_start_reg[DIST_W-1:0] - ack_reg[DIST_W-1:0];
-  assign end_dist = nak_end - ack_reg[DIST_W-1:0];
+  assign end_dist = nak_end_reg - ack_reg[DIST_W-1:0];
 
   // The part of the pending range that a passes in this cycle is dropped, so
   // the range stays inside [a, n] and later merges can't make it too long.
@@ -187,34 +248,13 @@ module olv_rpl_seq (
   assign keep_start = start_passed ? {{(DIST_W - STEP_W) {1'b0}}, step} : start_dist;
   assign timer_end = (unseen_dist > {{(DIST_W - STEP_W) {1'b0}}, step}) ? unseen_dist :
       {{(DIST_W - STEP_W) {1'b0}}, step} + 1'b1;
-  assign old_end = (!keep || (timer_expire && (timer_end > end_dist))) ? timer_end[LEN_W-1:0] :
-      end_dist[LEN_W-1:0];
-
-  // A kept or repeated range starts at or before n and ends by n + 1, so a
-  // new range from n can only move the end.
-  always @(*) begin
-    if (timer_expire) begin
-      range_start = {{(LEN_W - STEP_W) {1'b0}}, step};
-    end else if (keep) begin
-      range_start = keep_start[LEN_W-1:0];
-    end else begin
-      range_start = unseen_dist[LEN_W-1:0];
-    end
-    if (gap) begin
-      range_end = rx_dist[LEN_W-1:0];
-    end else if (bad_nak) begin
-      range_end = unseen_dist[LEN_W-1:0] + 1'b1;
-    end else begin
-      range_end = old_end;
-    end
-  end
-
-  assign range_len = range_end - range_start - 1'b1;
+  assign old_end = (!keep || (timer_expire && (timer_end > end_dist))) ? timer_end : end_dist;
 
   // next state
   always @(*) begin
     ack_next = ack_moved;
     bitmap_next = (bitmap_reg & ~clear_mask) | set_mask;
+    ahead_next = ahead_moved | ahead_set;
 
     unseen_next = unseen_reg;
     if (rx_write && data_past) begin
@@ -223,6 +263,10 @@ module olv_rpl_seq (
       unseen_next = rx_seq;
     end
 
+    // A kept or repeated range starts at or before n and ends by n + 1, so a
+    // new range from n can only move the end. The range is held as its first
+    // number and the number after its last, modulo 512, so the received flit,
+    // which decides late in the cycle, only picks one of three ends.
     nak_pend_next = keep || timer_expire || gap || bad_nak;
     if (timer_expire) begin
       nak_start_next = ack_moved;
@@ -231,9 +275,15 @@ module olv_rpl_seq (
     end else begin
       nak_start_next = unseen_reg;
     end
-    nak_len_next = range_len;
+    if (gap) begin
+      nak_end_next = rx_seq[DIST_W-1:0];
+    end else if (bad_nak) begin
+      nak_end_next = unseen_reg[DIST_W-1:0] + 1'b1;
+    end else begin
+      nak_end_next = ack_reg[DIST_W-1:0] + old_end;
+    end
 
-    timer_run_next = timer_run_reg;
+    timer_run_next   = timer_run_reg;
     timer_count_next = timer_count_reg;
     if (tx_nak_sent) begin
       timer_run_next   = !timer_passed;
@@ -248,6 +298,7 @@ module olv_rpl_seq (
       ack_next = {SEQ_W{1'b0}};
       unseen_next = {SEQ_W{1'b0}};
       bitmap_next = {WINDOW{1'b0}};
+      ahead_next = {STEP{1'b0}};
       nak_pend_next = 1'b0;
       timer_run_next = 1'b0;
     end
@@ -258,18 +309,22 @@ module olv_rpl_seq (
       ack_reg <= {SEQ_W{1'b0}};
       unseen_reg <= {SEQ_W{1'b0}};
       bitmap_reg <= {WINDOW{1'b0}};
+      ahead_reg <= {STEP{1'b0}};
+      step_reg <= {STEP_W{1'b0}};
       nak_pend_reg <= 1'b0;
       nak_start_reg <= {SEQ_W{1'b0}};
-      nak_len_reg <= {LEN_W{1'b0}};
+      nak_end_reg <= {{(DIST_W - 1) {1'b0}}, 1'b1};
       timer_run_reg <= 1'b0;
       timer_count_reg <= {TIMER_W{1'b0}};
     end else begin
       ack_reg <= ack_next;
       unseen_reg <= unseen_next;
       bitmap_reg <= bitmap_next;
+      ahead_reg <= ahead_next;
+      step_reg <= run_length(ahead_next);
       nak_pend_reg <= nak_pend_next;
       nak_start_reg <= nak_start_next;
-      nak_len_reg <= nak_len_next;
+      nak_end_reg <= nak_end_next;
       timer_run_reg <= timer_run_next;
       timer_count_reg <= timer_count_next;
     end
@@ -279,7 +334,7 @@ module olv_rpl_seq (
   assign seq_ack = ack_reg;
   assign nak_valid = nak_pend_reg;
   assign nak_seq = nak_start_reg;
-  assign nak_len = nak_len_reg;
+  assign nak_len = nak_end_reg[LEN_W-1:0] - nak_start_reg[LEN_W-1:0] - 1'b1;
   assign ev_nak_timeout = timer_expire;
 
 endmodule
