@@ -109,12 +109,14 @@ module olv_rpl_replay #(
   wire [  SEQ_W-1:0] ack_offset;
   wire [  SEQ_W-1:0] ack_count;
   wire               ack_in_range;
+  wire               ack_hit;
   wire               ack_advance;
 
   assign ack_offset = rx_ack - oldest_reg;
   assign ack_count = next_reg - rx_ack;
   assign ack_in_range = (ack_offset <= count_reg);
-  assign ack_advance = rx_hdr_ok && ack_in_range && (ack_offset != SEQ_ZERO);
+  assign ack_hit = ack_in_range && (ack_offset != SEQ_ZERO);
+  assign ack_advance = rx_hdr_ok && ack_hit;
   assign ev_ack_err = rx_hdr_ok && !ack_in_range;
 
   // Every link-up replays the window. After L1 the window is empty, and after
@@ -148,6 +150,7 @@ module olv_rpl_replay #(
   wire             nak_inside;
   wire             nak_behind;
   wire             nak_clip;
+  wire             nak_hit;
   wire             nak_take;
   wire [SEQ_W-1:0] nak_first_offset;
   wire [SEQ_W-1:0] nak_first;
@@ -167,7 +170,8 @@ module olv_rpl_replay #(
       (nak_end_offset[SEQ_W-1:SEQ_W-2] == 2'b00) && (nak_end_offset != SEQ_ZERO) &&
       (count_reg != SEQ_ZERO);
   assign nak_clip = (nak_end_offset > count_reg);
-  assign nak_take = rx_hdr_ok && rx_nak_valid && (nak_inside || nak_behind);
+  assign nak_hit = rx_nak_valid && (nak_inside || nak_behind);
+  assign nak_take = rx_hdr_ok && nak_hit;
   assign nak_first_offset = nak_inside ? nak_start_offset : SEQ_ZERO;
   assign nak_first = nak_inside ? rx_nak_seq : oldest_reg;
   assign nak_last_offset = nak_clip ? count_reg : nak_end_offset;
@@ -195,12 +199,25 @@ module olv_rpl_replay #(
   assign run_live = run_reg && (run_first_offset < run_last_offset);
   assign read_acked = ack_advance && (ptr_offset < ack_offset);
 
-  // merged run, then trimmed to the new oldest flit
+  // Run without a handled flit. It goes on, or restarts over the window.
+  wire             idle_valid;
+  wire [SEQ_W-1:0] idle_first;
+  wire [SEQ_W-1:0] idle_last;
+
+  assign idle_valid = full_take || run_live;
+  assign idle_first = full_take ? oldest_reg : run_first;
+  assign idle_last  = full_take ? next_reg : end_reg;
+
+  // Run with a handled flit, its NAK merged in, then trimmed to the new
+  // oldest flit. Both runs are built from the header fields, and the late
+  // rx_hdr_ok only picks one of them.
   reg             merged_valid;
   reg [SEQ_W-1:0] merged_first_offset;
   reg [SEQ_W-1:0] merged_first;
   reg [SEQ_W-1:0] merged_last_offset;
   reg [SEQ_W-1:0] merged_last;
+  reg             hdr_valid;
+  reg [SEQ_W-1:0] hdr_first;
 
   always @(*) begin
     merged_valid        = 1'b1;
@@ -213,7 +230,7 @@ module olv_rpl_replay #(
       merged_first        = oldest_reg;
       merged_last_offset  = count_reg;
       merged_last         = next_reg;
-    end else if (nak_take && run_live) begin
+    end else if (nak_hit && run_live) begin
       if (nak_first_offset < run_first_offset) begin
         merged_first_offset = nak_first_offset;
         merged_first        = nak_first;
@@ -222,7 +239,7 @@ module olv_rpl_replay #(
         merged_last_offset = nak_last_offset;
         merged_last        = nak_last;
       end
-    end else if (nak_take) begin
+    end else if (nak_hit) begin
       merged_first_offset = nak_first_offset;
       merged_first        = nak_first;
       merged_last_offset  = nak_last_offset;
@@ -233,16 +250,18 @@ module olv_rpl_replay #(
   end
 
   always @(*) begin
-    ptr_next = merged_first;
-    end_next = merged_last;
-    run_next = merged_valid;
-    if (ack_advance && merged_first_offset < ack_offset) begin
-      ptr_next = rx_ack;
-      run_next = merged_valid && (ack_offset < merged_last_offset);
+    hdr_first = merged_first;
+    hdr_valid = merged_valid;
+    if (ack_hit && merged_first_offset < ack_offset) begin
+      hdr_first = rx_ack;
+      hdr_valid = merged_valid && (ack_offset < merged_last_offset);
     end
-    if (flush) begin
-      run_next = 1'b0;
-    end
+  end
+
+  always @(*) begin
+    ptr_next = rx_hdr_ok ? hdr_first : idle_first;
+    end_next = rx_hdr_ok ? merged_last : idle_last;
+    run_next = !flush && (rx_hdr_ok ? hdr_valid : idle_valid);
   end
 
   // presented flit
