@@ -118,6 +118,7 @@ module olv_rpl_link #(
   wire                    run_cause;
   wire                    init_queued;
   wire                    go_running;
+  wire                    reset_armed;
   wire                    peer_reset;
   wire                    disable_now;
   wire                    leave_disabled;
@@ -229,7 +230,8 @@ module olv_rpl_link #(
   // state decode
   assign leave_disabled = (state_reg == ST_DISABLED) && cfg_enable && cfg_split_ok;
   assign disable_now = ((state_reg == ST_INIT) || (state_reg == ST_RUNNING)) && !cfg_enable;
-  assign peer_reset = (state_reg == ST_RUNNING) && rx_init && !rx_init_seen;
+  assign reset_armed = (state_reg == ST_RUNNING) && !rx_init_seen;
+  assign peer_reset = rx_init && reset_armed;
   // A cause for going RUNNING that meets one of our own INITs in the output
   // register is kept until the INIT has gone. Otherwise a SEEN INIT held over a
   // peer reset would reach the reset peer later and start it on a stale flit.
@@ -409,28 +411,23 @@ module olv_rpl_link #(
         if (take_init) begin
           peer_size_next = init_size;
         end
-        if (flush) begin
-          used_next = {CNT_W{1'b0}};
-          peer_freed_next = {CNT_W{1'b0}};
-          slot_next = {SLOT_W{1'b0}};
-        end else begin
-          if (data_here) begin
-            used_next = used_reg + 1'b1;
-            if (slot_inc == peer_size_reg) begin
-              slot_next = {SLOT_W{1'b0}};
-            end else begin
-              slot_next = slot_inc[SLOT_W-1:0];
-            end
+        if (data_here) begin
+          used_next = used_reg + 1'b1;
+          if (slot_inc == peer_size_reg) begin
+            slot_next = {SLOT_W{1'b0}};
+          end else begin
+            slot_next = slot_inc[SLOT_W-1:0];
           end
-          if (ret_here && ret_ok[v]) begin
-            peer_freed_next = ret_count_reg;
-          end
+        end
+        if (ret_here && ret_ok[v]) begin
+          peer_freed_next = ret_count_reg;
         end
       end
 
       // Nothing is in flight when an INIT is taken: in INIT nothing was sent,
       // and in RUNNING the INIT flushes. The late INIT strobe then only picks
-      // between two compares made in parallel.
+      // between two compares made in parallel. A flush never leaves the layer
+      // RUNNING, so the credit is taken from the counts before the flush.
       assign in_flight_next = used_next - peer_freed_next;
       assign credit_kept = (in_flight_next < peer_size_reg);
       assign credit_init = (init_size != {CNT_W{1'b0}});
@@ -438,16 +435,23 @@ module olv_rpl_link #(
       always @(posedge clk) begin
         if (!rst_n) begin
           local_size_reg <= {CNT_W{1'b0}};
-          peer_size_reg <= {CNT_W{1'b0}};
-          used_reg <= {CNT_W{1'b0}};
-          peer_freed_reg <= {CNT_W{1'b0}};
-          slot_reg <= {SLOT_W{1'b0}};
-          tx_credit_reg <= 1'b0;
+          peer_size_reg  <= {CNT_W{1'b0}};
         end else begin
           if (leave_disabled) begin
             local_size_reg <= cfg_credit[v*CNT_W+:CNT_W];
           end
           peer_size_reg <= peer_size_next;
+        end
+      end
+
+      // flush as a synchronous clear, the last gate before the flops
+      always @(posedge clk) begin
+        if (!rst_n || flush) begin
+          used_reg <= {CNT_W{1'b0}};
+          peer_freed_reg <= {CNT_W{1'b0}};
+          slot_reg <= {SLOT_W{1'b0}};
+          tx_credit_reg <= 1'b0;
+        end else begin
           used_reg <= used_next;
           peer_freed_reg <= peer_freed_next;
           slot_reg <= slot_next;
@@ -570,7 +574,7 @@ module olv_rpl_link #(
                           (refresh_count_inc >= {1'b0, cfg_refresh_timeout});
 
   always @(*) begin
-    if (flush || refresh_restart || refresh_expire || !(|slots_out)) begin
+    if (refresh_restart || refresh_expire || !(|slots_out)) begin
       refresh_count_next = {TIMER_W{1'b0}};
     end else if (refresh_on) begin
       refresh_count_next = refresh_count_inc[TIMER_W-1:0];
@@ -579,15 +583,30 @@ module olv_rpl_link #(
     end
   end
 
+  // The timer counts are not cleared by a flush. The flush reaches too many
+  // flops late in the cycle, and no stale count is ever used: a flush leaves
+  // no slot out, so the refresh count clears in the next cycle, the idle
+  // count only runs once a DATA flit has cleared it, and an ACK is due at
+  // once on going RUNNING, so the ACK count clears before its timer matters.
   always @(posedge clk) begin
     if (!rst_n) begin
       refresh_count_reg <= {TIMER_W{1'b0}};
+      ack_count_reg <= {DELAY_W{1'b0}};
+      idle_count_reg <= {DELAY_W{1'b0}};
+    end else begin
+      refresh_count_reg <= refresh_count_next;
+      ack_count_reg <= ack_count_next;
+      idle_count_reg <= idle_count_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
       refresh_pending_reg <= 1'b0;
       ev_refresh_reg <= 1'b0;
     end else begin
-      refresh_count_reg <= refresh_count_next;
-      refresh_pending_reg <= !flush && (refresh_expire || (refresh_pending_reg && !hdr_load));
-      ev_refresh_reg <= refresh_expire && !flush;
+      refresh_pending_reg <= refresh_expire || (refresh_pending_reg && !hdr_load);
+      ev_refresh_reg <= refresh_expire;
     end
   end
 
@@ -607,7 +626,7 @@ module olv_rpl_link #(
   assign ack_timer_fire = ack_count_on && (ack_count_inc >= {1'b0, cfg_ack_delay});
 
   always @(*) begin
-    if (flush || hdr_load) begin
+    if (hdr_load) begin
       ack_count_next = {DELAY_W{1'b0}};
     end else if (ack_count_on && !ack_timer_fire) begin
       ack_count_next = ack_count_inc[DELAY_W-1:0];
@@ -624,7 +643,7 @@ module olv_rpl_link #(
   assign idle_fire = idle_reach && !replay_empty;
 
   always @(*) begin
-    if (flush || data_flit_load) begin
+    if (data_flit_load) begin
       idle_count_next = {DELAY_W{1'b0}};
     end else if (idle_on && !idle_reach) begin
       idle_count_next = idle_count_inc[DELAY_W-1:0];
@@ -640,28 +659,18 @@ module olv_rpl_link #(
   assign ack_due_next = running_next && (ack_now || (ack_due_reg && !hdr_load));
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       ack_sent_reg <= {SEQ_W{1'b0}};
       dup_reg <= 1'b0;
       ack_due_reg <= 1'b0;
-      ack_count_reg <= {DELAY_W{1'b0}};
-      idle_count_reg <= {DELAY_W{1'b0}};
       idle_armed_reg <= 1'b0;
     end else begin
       ack_due_reg <= ack_due_next;
-      ack_count_reg <= ack_count_next;
-      idle_count_reg <= idle_count_next;
-      if (flush) begin
-        ack_sent_reg <= {SEQ_W{1'b0}};
-        dup_reg <= 1'b0;
-        idle_armed_reg <= 1'b0;
-      end else begin
-        if (hdr_load) begin
-          ack_sent_reg <= seq_ack;
-        end
-        dup_reg <= rx_dup || (dup_reg && !hdr_load);
-        idle_armed_reg <= data_flit_load || (idle_armed_reg && !idle_fire);
+      if (hdr_load) begin
+        ack_sent_reg <= seq_ack;
       end
+      dup_reg <= rx_dup || (dup_reg && !hdr_load);
+      idle_armed_reg <= data_flit_load || (idle_armed_reg && !idle_fire);
     end
   end
 
