@@ -127,6 +127,23 @@ module olv_rpl_rxbuf #(
 
   assign slot_busy = valid_reg[write_addr];
 
+  // The slot written is decoded in rows and columns of 16, and rx_write,
+  // which comes late, gates only the rows, not every valid bit.
+  localparam COLUMN = 16;
+  localparam COLUMN_W = 4;
+  localparam ROWS = RX_DEPTH / COLUMN;
+
+  wire [    ROWS-1:0] write_row = {{(ROWS - 1) {1'b0}}, rx_write} << write_addr[ADDR_W-1:COLUMN_W];
+  wire [  COLUMN-1:0] write_column = {{(COLUMN - 1) {1'b0}}, 1'b1} << write_addr[COLUMN_W-1:0];
+  wire [RX_DEPTH-1:0] write_mask;
+
+  genvar row;
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_write_row
+      assign write_mask[row*COLUMN+:COLUMN] = write_column & {COLUMN{write_row[row]}};
+    end
+  endgenerate
+
   // candidates: the slot each VC would read next
   reg [NUM_VC*ADDR_W-1:0] read_addr;
   reg [       NUM_VC-1:0] read_ok;
@@ -265,9 +282,7 @@ module olv_rpl_rxbuf #(
       end
     end
 
-    if (rx_write) begin
-      valid_next[write_addr] = 1'b1;
-    end
+    valid_next = valid_next | write_mask;
 
     // the replaced payload stays the head of its VC
     if (switch) begin
