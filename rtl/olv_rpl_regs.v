@@ -285,29 +285,39 @@ module olv_rpl_regs #(
   assign irq = |(irq_status_reg & irq_enable_reg);
 
   // event counters, saturating, cleared by any write
-  reg     [NUM_CNT*COUNT_W-1:0] count_reg;
-  reg     [NUM_CNT*COUNT_W-1:0] count_next;
+  //
+  // Several events come late in the cycle from the received flit. Each one
+  // is caught in a flop of its own and added to the stored count in the next
+  // cycle, so the count that reads is the stored count plus the caught event.
+  // A clear that meets an event leaves a count of one, so the event is kept.
+  reg     [NUM_CNT*COUNT_W-1:0] count_base_reg;
+  reg     [NUM_CNT*COUNT_W-1:0] count_base_next;
+  reg     [        NUM_CNT-1:0] count_event_reg;
+  reg     [NUM_CNT*COUNT_W-1:0] count_value;
   reg     [        NUM_CNT-1:0] count_clear;
   integer                       counter;
 
-  // A clear that meets an event leaves a count of one, so the event is kept.
   always @(*) begin
     for (counter = 0; counter < NUM_CNT; counter = counter + 1) begin
       count_clear[counter] = write && addr == counter_addr(counter[9:0]);
-      count_next[counter*COUNT_W+:COUNT_W] = count_reg[counter*COUNT_W+:COUNT_W];
+      count_value[counter*COUNT_W+:COUNT_W] = count_base_reg[counter*COUNT_W+:COUNT_W];
+      if (count_event_reg[counter] && !(&count_base_reg[counter*COUNT_W+:COUNT_W])) begin
+        count_value[counter*COUNT_W+:COUNT_W] = count_base_reg[counter*COUNT_W+:COUNT_W] + 1'b1;
+      end
+      count_base_next[counter*COUNT_W+:COUNT_W] = count_value[counter*COUNT_W+:COUNT_W];
       if (count_clear[counter]) begin
-        count_next[counter*COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, events[counter]};
-      end else if (events[counter] && !(&count_reg[counter*COUNT_W+:COUNT_W])) begin
-        count_next[counter*COUNT_W+:COUNT_W] = count_reg[counter*COUNT_W+:COUNT_W] + 1'b1;
+        count_base_next[counter*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
       end
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      count_reg <= {NUM_CNT * COUNT_W{1'b0}};
+      count_base_reg  <= {NUM_CNT * COUNT_W{1'b0}};
+      count_event_reg <= {NUM_CNT{1'b0}};
     end else begin
-      count_reg <= count_next;
+      count_base_reg  <= count_base_next;
+      count_event_reg <= events;
     end
   end
 
@@ -332,7 +342,7 @@ module olv_rpl_regs #(
     count_word = {COUNT_W{1'b0}};
     for (counter = 0; counter < NUM_CNT; counter = counter + 1) begin
       if (addr == counter_addr(counter[9:0])) begin
-        count_word = count_reg[counter*COUNT_W+:COUNT_W];
+        count_word = count_value[counter*COUNT_W+:COUNT_W];
       end
     end
   end
