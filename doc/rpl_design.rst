@@ -53,6 +53,36 @@ cross units in one cycle are these, and no others:
 ``rp_valid``, ``window_open``, ``tx_credit`` and ``tx_slot`` depend only on
 registers, so the transmit choice never waits for the received flit.
 
+The received flit sets the clock. Its CRC check is known only after the
+2,528-bit tree, while the header fields, the window look-up and the slot
+look-up settle well before. ``olv_rpl_rx`` therefore decides every class from
+the header and the look-ups, and ANDs in the CRC check as the last gate. The
+units that take the ``rx_*`` strobes keep to the same rule. Each one works out
+its next state for both outcomes from the header fields and its own
+registers, and the strobe only picks one of them in front of the flops:
+
+- ``olv_rpl_seq`` computes three ends for its NAK range (gap, corrupt flit,
+  none), and the strobes pick one. No arithmetic follows the pick.
+- ``olv_rpl_replay`` builds the next replay run twice, once for a cycle with
+  nothing handled and once with the received ACK and NAK merged in, and
+  ``rx_hdr_ok`` picks one.
+- ``olv_rpl_link`` takes the next credit from the counts before a flush. A
+  flush never leaves the layer RUNNING, so the late flush only clears.
+
+``rx_write``, ``flush`` and the event strobes reach many flops. Synthesis
+leaves such nets unbuffered until layout, so they must not feed anything
+deep, and their fan-out is kept down:
+
+- ``rx_write`` gates only the rows of the row and column decode of the bit
+  or slot written, in ``olv_rpl_seq`` (16 rows of the bitmap) and in
+  ``olv_rpl_rxbuf`` (``RX_DEPTH`` / 16 rows of valid bits).
+- ``flush`` is taken as a synchronous clear, and only by registers whose
+  stale value could be seen. The timer counts of ``olv_rpl_link`` (refresh,
+  ACK and idle sender) are not cleared by it, because each is cleared or
+  unused before it matters again.
+- Each event strobe of ``olv_rpl_regs`` goes straight into a flop of its own
+  rather than into the carry of a counter.
+
 Shared names
 ------------
 
@@ -73,9 +103,12 @@ fields of the VCs below ``NUM_VC`` add up to ``RX_DEPTH`` or less. The unit
 sets ``IRQ_STATUS`` bit 6 itself when ``ENABLE`` is written to 1 without
 ``cfg_split_ok``. ``events`` is a vector of strobes, one per counter in the
 order of the ``CNT_*`` registers, each counting one in a cycle where it is
-high. ``ev_up`` and the ``events`` bits of flush, corrupt flit, drop,
-protocol error, retraining and replay timer set ``IRQ_STATUS`` bits 0, 1, 2,
-3, 4, 5 and 7. ``state``, ``peer_init_seen``, ``retrain_blocked`` and
+high. A strobe is caught in a flop and added to the stored count in the next
+cycle. The count that reads, saturates and clears is the stored count plus
+the caught strobe, so a read in the cycle after an event already sees it.
+``ev_up`` and the ``events`` bits of flush, corrupt flit, drop, protocol
+error, retraining and replay timer set ``IRQ_STATUS`` bits 0, 1, 2, 3, 4, 5
+and 7. ``state``, ``peer_init_seen``, ``retrain_blocked`` and
 ``replay_busy`` are read in ``STATUS``.
 
 olv_rpl_link
@@ -216,7 +249,8 @@ The one-port replay RAM of ``REPLAY_DEPTH`` entries through
 ``olv_rpl_ram_1p``, each entry holding the payload, VC and slot of one
 DATA flit at its sequence number modulo ``REPLAY_DEPTH``. It keeps the
 oldest unacknowledged number and ``next_seq``, the replay run, the replay
-timer and the retry count.
+timer and the retry count. The next run is built from the header fields both
+with and without the received flit, and ``rx_hdr_ok`` picks one.
 
 .. list-table::
    :header-rows: 1
@@ -277,7 +311,9 @@ after reset). In a cycle with ``s_flit_valid``, outside DISABLED:
 ``rx_hdr_ok`` qualifies ``rx_ack``, ``rx_nak_*``, ``rx_credit_*`` and
 ``rx_refresh``. ``ev_nak_rx`` is ``rx_hdr_ok`` with ``NAK_VALID``.
 ``rx_payload`` is the payload field of ``s_flit_data``, wired straight
-through.
+through. Every strobe above except ``ev_drop`` is a class decided from the
+header and the look-ups, ANDed with the CRC check (or its inverse, for
+``ev_crc``) at the end.
 
 olv_rpl_seq
 ~~~~~~~~~~~
@@ -290,6 +326,47 @@ and the bitmap. ``rx_write`` sets the bit of ``rx_seq``. ``rx_write`` and
 next unseen number, and ``rx_bad`` NAKs the next unseen number.
 ``tx_nak_sent`` clears the range sent and starts the NAK timer, while a gap
 opened in the same cycle stays pending.
+
+The acknowledgement advances by the step, the number of set bits from
+``seq_ack`` up to the first clear one (0 to 8). Reading those 8 bits out of
+the 256-bit bitmap at ``seq_ack`` would put a wide multiplexer and the step's
+fan-out in front of the NAK range, so the unit keeps them in a look-ahead
+register and the step in a register of its own. The next look-ahead is taken
+from the look-ahead and the 8 bitmap bits after it, read in parallel, shifted
+by the step, with the bit written in the same cycle added. For example, with
+``seq_ack`` at 100, the look-ahead 0b0000_0111 and bits 108 to 115 clear, the
+step is 3, the next ``seq_ack`` is 103 and the next look-ahead holds bits 103
+to 110, which are clear unless ``rx_write`` sets one of them. The bits passed
+are cleared in the bitmap by a mask that is taken from the look-ahead, to
+keep its 256 loads off the step register.
+
+The NAK range is held as its first number and the number after its last,
+modulo 512, so that the received flit only picks one of three ends and no
+subtraction follows. ``nak_len`` is their difference less one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Meaning
+   * - ``ack_reg``
+     - ``seq_ack``, the cumulative acknowledgement *a*.
+   * - ``bitmap_reg``
+     - Bit *s* modulo 256 is set when number *s* of [*a*, *a* + 256) has been
+       received. Bits outside [*a*, *n*) are clear.
+   * - ``ahead_reg``
+     - Bits *a* to *a* + 7 of ``bitmap_reg``, bit 0 for *a*.
+   * - ``step_reg``
+     - The number of set bits of ``ahead_reg`` from bit 0 up to the first
+       clear one.
+   * - ``unseen_reg``
+     - The next unseen number *n*.
+   * - ``nak_pend_reg``, ``nak_start_reg``
+     - ``nak_valid`` and ``nak_seq``.
+   * - ``nak_end_reg``
+     - The number after the last one of the range, modulo 512.
+   * - ``timer_run_reg``, ``timer_count_reg``
+     - The NAK timer.
 
 olv_rpl_rxbuf
 ~~~~~~~~~~~~~

@@ -320,11 +320,11 @@ values.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
-| Logic, RAM macros aside, ASAP7 | under 110,000 cells and 5,000 flops | 63,190 cells, 3,694 flops | `make synth-rpl` |
-| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +112.6 ps | `make synth-rpl` |
+| Logic, RAM macros aside, ASAP7 | under 110,000 cells and 5,000 flops | 61,468 cells, 3,711 flops | `make synth-rpl` |
+| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +201.0 ps | `make synth-rpl` |
 | RAM macros | few enough for the flow's macro placer | 10 `fakeram7_256x256` (replay), 39 `fakeregfile_128x64` (receive) | `make synth-rpl` |
-| Transmit path alone (`olv_rpl_tx` with its CRC) | no negative slack | 29,509 cells, 2,561 flops, +546.3 ps | `make synth-rpl-tx` |
-| Receive path alone (receive check, sequence tracker, receive buffer) | no negative slack | 23,255 cells, 535 flops, 39 macros, +328.8 ps | `make synth-rpl-rx` |
+| Transmit path alone (`olv_rpl_tx` with its CRC) | no negative slack | 29,525 cells, 2,561 flops, +587.7 ps | `make synth-rpl-tx` |
+| Receive path alone (receive check, sequence tracker, receive buffer) | no negative slack | 22,144 cells, 540 flops, 39 macros, +412.2 ps | `make synth-rpl-rx` |
 | Throughput, error-free saturated one-way traffic on one VC holding the whole credit split | at least 99 % of cycles carry DATA | 100.00 % (3,000 of 3,000 cycles) | `make test` |
 | Transmit latency, payload taken to its flit on `m_flit` | 1 cycle | 1 cycle (3,003 payloads) | `make test` |
 | Receive latency, `s_flit_valid` to `m_rx_valid`, in order | 2 cycles | 2 cycles (3,003 payloads) | `make test` |
@@ -340,19 +340,22 @@ Synthesis per unit (`make synth-rpl`, ASAP7 RVT, slow corner):
 
 | Unit | Cells | Flops |
 |---|---|---|
-| Transmit (`olv_rpl_tx`, with its CRC tree) | 35,216 | 2,561 |
-| Receive check (`olv_rpl_rx`, with its CRC tree) | 19,599 | 1 |
-| Sequence tracker (`olv_rpl_seq`) | 3,443 | 320 |
-| Register file (`olv_rpl_regs`) | 1,492 | 303 |
-| Receive buffer (`olv_rpl_rxbuf`, its 39 macros counted as cells) | 1,385 | 214 |
-| Link control (`olv_rpl_link`) | 1,230 | 201 |
-| Replay buffer (`olv_rpl_replay`, its 10 macros counted as cells) | 853 | 94 |
+| Transmit (`olv_rpl_tx`, with its CRC tree) | 25,783 | 2,561 |
+| Receive check (`olv_rpl_rx`, with its CRC tree) | 26,516 | 1 |
+| Sequence tracker (`olv_rpl_seq`) | 4,132 | 325 |
+| Register file (`olv_rpl_regs`) | 1,577 | 315 |
+| Receive buffer (`olv_rpl_rxbuf`, its 39 macros counted as cells) | 1,423 | 214 |
+| Link control (`olv_rpl_link`) | 1,220 | 201 |
+| Replay buffer (`olv_rpl_replay`, its 10 macros counted as cells) | 845 | 94 |
 | Top | 21 | 0 |
 
-The synthesis script aims at 93 % of the period. Reported slack is against
-the full 3,125 ps. At the tool's default aim the same RTL missed by a few
-tens of picoseconds on the received-flit paths, though the tool's own
-layout estimate said the clock was met.
+Synthesis aims at the full 3,125 ps period. The worst path runs from
+`s_flit_data` through the receive CRC check and the INIT decode into the
+layer's flush, and on to the freed count last sent for VC 0 in the link
+control. Nets with many readers that are not register inputs, such as the
+flush, are left unbuffered until layout, so the reported slack can differ
+from the synthesis tool's own layout estimate (+222 ps on this run). See
+`tools/` for the tool and its settings.
 
 ### Stack bench
 
