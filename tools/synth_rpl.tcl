@@ -77,11 +77,10 @@ read_rtl -top $top {*}$read_options {*}$sources
 # Without them a macro pin (5 fF) hangs on an unsized driver until layout,
 # and the slack reported here would be that of an unbuffered netlist.
 #
-# We also aim at 93 % of the period. At the default aim the netlists that
-# gatesyn's own layout estimate called met still came out 13 to 160 ps short
-# in report_checks on the received-flit paths. The clock stays 3,125 ps and
-# the slack is reported against it.
-set_layout_estimate -figures {pin_trees 4 aim 0.93}
+# The aim is gatesyn's default, the full period. Other nets with many readers,
+# such as the layer's flush, are still left to layout unbuffered, so
+# report_checks can come out below gatesyn's own layout estimate.
+set_layout_estimate -figures {pin_trees 4}
 
 set_keep_hierarchy {*}[dict get $units_of_top $top]
 set_reset_inputs rst_n
