@@ -13,14 +13,14 @@ config=$(realpath "$2")
 work=$(realpath -m "$3")
 
 router=$(command -v laypnr)
-sdc=$(make --no-print-directory -s -f - print-sdc <<MAKE
+read -r sdc design <<<"$(make --no-print-directory -s -f - print-settings <<MAKE
 include $config
-print-sdc:
-	@echo \$(SDC_FILE)
+print-settings:
+	@echo \$(SDC_FILE) \$(DESIGN_NICKNAME)
 MAKE
-)
+)"
 
-results=$work/results/asap7/olv_lpm/base
+results=$work/results/asap7/$design/base
 rm -rf "$work"
 mkdir -p "$results"
 cp "$netlist" "$results/1_2_yosys.v"

@@ -4,6 +4,8 @@
 # TOP is olv_rpl, olv_rpl_tx (the transmit path) or olv_rpl_rx_path (the
 # receive path, wired in syn/olv_rpl_rx_path.v). The RAM macros' Liberty
 # files come last among the LIBs, because the first file sets the time unit.
+# With SYNTH_STAGES set to a folder, the inner stages are written there for
+# the equivalence check.
 
 lassign $argv file_list sdc out_dir threads top
 set libs [lrange $argv 5 end]
@@ -90,7 +92,11 @@ set_design_rules -same_polarity -keep_macros
 link_design $top
 read_sdc $sdc
 
-synthesize
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 write_netlist $out_dir/${top}_synth.v
 
