@@ -111,11 +111,12 @@ synth-rpl synth-rpl-tx synth-rpl-rx: synth-%:
 		> $(BUILD)/synth_$(subst -,_,$*)/synth.log 2>&1 || (tail -20 $(BUILD)/synth_$(subst -,_,$*)/synth.log; exit 1)
 	$(SYNTH_RPL_REPORT) $(BUILD)/synth_$(subst -,_,$*) $(SYNTH_RPL_TOP_$(subst -,_,$*))
 
-# pnr: the default build through synthesis and layout at both corners, then
-# the sign-off summary, equivalence of the routed netlist with the RTL, one
-# pair test on the synthesized netlist, and the reset check from an unknown
-# start on the synthesized and the routed netlist. Every check runs even
-# when another fails, and the target fails if any does.
+# pnr: the Olivares-LPM default build through synthesis and layout at both
+# corners, then the sign-off summary, equivalence of the routed netlist with
+# the RTL, one pair test on the synthesized netlist, and the reset check from
+# an unknown start on the synthesized and the routed netlist, and beside them
+# the Olivares-RPL steps of pnr-rpl. Every check runs even when another
+# fails, and the target fails if any does.
 PNR_DIR = $(BUILD)/pnr
 PNR_NETLIST = $(PNR_DIR)/synth/olv_lpm_synth.v
 PNR_ROUTED = $(PNR_DIR)/layout/results/asap7/olv_lpm/base/6_final.v
@@ -124,7 +125,8 @@ GATE_TEST = test_width 'upshift_lock_and_skew/start=2$$' 4
 .PHONY: pnr pnr-synth pnr-layout pnr-signoff pnr-equivalence pnr-gate pnr-xstart
 
 pnr:
-	$(MAKE) --no-print-directory -k pnr-signoff pnr-equivalence pnr-gate pnr-compare pnr-xstart
+	$(MAKE) --no-print-directory -k pnr-signoff pnr-equivalence pnr-gate pnr-compare pnr-xstart \
+		pnr-rpl-signoff pnr-rpl-equivalence
 
 pnr-synth:
 	rm -rf $(PNR_DIR)
@@ -138,10 +140,10 @@ pnr-layout: pnr-synth
 	$(LAYOUT) $(PNR_NETLIST) syn/config.mk $(PNR_DIR)/layout
 
 pnr-signoff: pnr-layout
-	python3 syn/layout_summary.py $(PNR_DIR)/layout
+	python3 syn/layout_summary.py $(PNR_DIR)/layout olv_lpm
 
 pnr-equivalence: pnr-layout
-	$(EQUIVALENCE) $(FILE_LIST_default) $(PNR_ROUTED) $(PNR_DIR)/synth/stages $(PNR_DIR)/equivalence $(SYNTH_LIBS)
+	$(EQUIVALENCE) olv_lpm $(FILE_LIST_default) $(PNR_ROUTED) $(PNR_DIR)/synth/stages $(PNR_DIR)/equivalence $(SYNTH_LIBS)
 
 pnr-gate: pnr-synth
 	$(GATE_SIM) pair $(PNR_NETLIST) $(PNR_DIR)/gate $(GATE_TEST)
@@ -149,6 +151,37 @@ pnr-gate: pnr-synth
 pnr-xstart: pnr-layout
 	$(GATE_SIM) xstart $(PNR_NETLIST) $(PNR_DIR)/xstart_synth
 	$(GATE_SIM) xstart $(PNR_ROUTED) $(PNR_DIR)/xstart_routed
+
+# pnr-rpl: the Olivares-RPL shipped build through synthesis with its RAMs as
+# macros, layout at both corners, the sign-off summary and equivalence of the
+# routed netlist with the macro-mapped RTL
+PNR_RPL_DIR = $(BUILD)/pnr_rpl
+PNR_RPL_NETLIST = $(PNR_RPL_DIR)/synth/olv_rpl_synth.v
+PNR_RPL_ROUTED = $(PNR_RPL_DIR)/layout/results/asap7/olv_rpl/base/6_final.v
+
+.PHONY: pnr-rpl pnr-rpl-synth pnr-rpl-layout pnr-rpl-signoff pnr-rpl-equivalence
+
+pnr-rpl:
+	$(MAKE) --no-print-directory -k pnr-rpl-signoff pnr-rpl-equivalence
+
+pnr-rpl-synth:
+	rm -rf $(PNR_RPL_DIR)
+	mkdir -p $(PNR_RPL_DIR)/synth
+	SYNTH_STAGES=$(abspath $(PNR_RPL_DIR)/synth/stages) \
+		$(SYNTH_RPL) $(FILE_LIST_rpl) syn/olv_rpl.sdc $(PNR_RPL_DIR)/synth $(PNR_SYNTH_THREADS) olv_rpl \
+		$(SYNTH_LIBS) $(SYNTH_RPL_MACRO_LIBS) \
+		> $(PNR_RPL_DIR)/synth/synth.log 2>&1 || (tail -20 $(PNR_RPL_DIR)/synth/synth.log; exit 1)
+	$(SYNTH_RPL_REPORT) $(PNR_RPL_DIR)/synth olv_rpl
+
+pnr-rpl-layout: pnr-rpl-synth
+	$(LAYOUT) $(PNR_RPL_NETLIST) syn/olv_rpl_config.mk $(PNR_RPL_DIR)/layout
+
+pnr-rpl-signoff: pnr-rpl-layout
+	python3 syn/layout_summary.py $(PNR_RPL_DIR)/layout olv_rpl
+
+pnr-rpl-equivalence: pnr-rpl-layout
+	$(EQUIVALENCE_RPL) olv_rpl $(FILE_LIST_rpl) $(PNR_RPL_ROUTED) $(PNR_RPL_DIR)/synth/stages $(PNR_RPL_DIR)/equivalence \
+		$(SYNTH_LIBS) $(SYNTH_RPL_MACRO_LIBS)
 
 model:
 	$(MAKE) -C model

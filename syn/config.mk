@@ -22,9 +22,9 @@ export CORE_AREA = 2.16 2.16 267.84 267.84
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -corner_avoidance 1
 
 # The reset is timed from clock tree synthesis on, once it is buffered.
-export PRE_CTS_TCL = $(LAYOUT_DIR)olv_lpm_layout_cts.tcl
+export PRE_CTS_TCL = $(LAYOUT_DIR)layout_cts.tcl
 
 export NUM_CORES = 4
 
 # slack per corner and unrouted nets, for the sign-off summary
-export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)olv_lpm_layout_signoff.tcl
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)layout_signoff.tcl

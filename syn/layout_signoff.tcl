@@ -1,5 +1,5 @@
-# Slack per corner and routing completeness, for the sign-off summary
-set summary [open $::env(REPORTS_DIR)/olv_lpm_signoff.rpt w]
+# Slack per corner, routing completeness and macros, for the sign-off summary
+set summary [open $::env(REPORTS_DIR)/$::env(DESIGN_NICKNAME)_signoff.rpt w]
 
 foreach corner $::env(CORNERS) {
   puts $summary [format "corner %s setup_ws %.2f setup_tns %.2f hold_ws %.2f hold_tns %.2f" $corner \
@@ -24,5 +24,19 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $summary "nets routed $routed unrouted $unrouted"
+
+# placed macros, by master
+set macros {}
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    dict incr macros [$master getName]
+  }
+}
+set total 0
+foreach {name count} $macros {
+  incr total $count
+}
+puts $summary [string trim "macros $total $macros"]
 
 close $summary

@@ -1,0 +1,89 @@
+# Olivares-RPL layout constraints, one 320 MHz clock (times in ps)
+
+set clock_period 3125
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# port groups
+set reset [get_ports rst_n]
+
+set tl_inputs [get_ports {s_tx_valid s_tx_vc[*] s_tx_data[*]}]
+set tl_registered_inputs [get_ports {m_rx_ready[*]}]
+set tl_outputs [get_ports {s_tx_ready tx_credit[*] m_rx_valid m_rx_vc[*] m_rx_data[*] tl_up tl_flushed}]
+
+set lpm_inputs [get_ports {m_flit_ready s_flit_valid s_flit_data[*] ll_quiesce_req ll_link_up ll_rx_drop}]
+set lpm_outputs [get_ports {m_flit_valid m_flit_data[*] s_flit_ready ll_retrain_req}]
+set quiesce_ack [get_ports ll_quiesce_ack]
+
+set apb_inputs [get_ports {s_apb_psel s_apb_penable s_apb_pwrite s_apb_paddr[*] s_apb_pwdata[*]}]
+set apb_outputs [get_ports {s_apb_prdata[*] s_apb_pready s_apb_pslverr irq}]
+
+# Maximum delays outside the block
+#
+# The transaction layer, the APB fabric and the reset synchronizer are not
+# specified beyond the integration notes, so they get a fifth of the period
+# outside the block, as in synthesis.
+set outside_max [expr {$clock_period * 0.2}]
+
+# Olivares-LPM drives s_flit_data from its flit register through one
+# inverter, and m_flit_ready, s_flit_valid and the ll_* inputs from its
+# registers through a few gates. That is about 80 ps of clock-to-Q at WC, a
+# few gates, and the route from inside its die to the shared edge, about
+# 250 ps in all, which we budget as 400 ps. The integration notes ask for
+# m_rx_ready from a register as well, so it gets the same budget.
+set registered_input_max 400
+
+# Olivares-LPM closes its own timing with every input arriving a fifth of
+# the period after the clock, so m_flit_*, s_flit_ready and ll_retrain_req,
+# which leave our registers, must reach the edge by then.
+set lpm_output_max [expr {$clock_period - $outside_max}]
+
+# ll_quiesce_ack is combinational from s_tx_valid and ll_quiesce_req, so it
+# can't reach the edge a fifth into the cycle when s_tx_valid arrives then.
+# The LPM's layout met setup with 953 ps to spare at WC with this input at
+# 625 ps, so its path from the pin to a flop takes at most 1,547 ps. We
+# leave it 1,600 ps.
+set quiesce_ack_max 1600
+
+# Minimum delays
+#
+# Fastest outside path: a launching flop at the pin, whose clock-to-Q is
+# 34 ps at BC for the smallest ASAP7 flop, and a capturing flop at the pin
+# with 20 ps of hold.
+set input_min 30
+set output_min -20
+
+# Port delays count from the clock at our own flops, not at the clock port,
+# as for Olivares-LPM: the transaction layer and the LPM sit on the same
+# clock tree, and the top level balances their flops with ours. Counted from
+# the port, our own tree would turn every input into a hold violation that
+# the top level does not have. The register file's flops are not behind the
+# clock gate, so any of them serves as the reference.
+set clock_reference [lindex [get_pins u_regs/*/CLK] 0]
+
+foreach {group max} [list \
+  $reset $outside_max \
+  $tl_inputs $outside_max \
+  $apb_inputs $outside_max \
+  $tl_registered_inputs $registered_input_max \
+  $lpm_inputs $registered_input_max] {
+  set_input_delay -clock clk -reference_pin $clock_reference -max $max $group
+  set_input_delay -clock clk -reference_pin $clock_reference -min $input_min $group
+}
+
+foreach {group max} [list \
+  $tl_outputs $outside_max \
+  $apb_outputs $outside_max \
+  $lpm_outputs $lpm_output_max \
+  $quiesce_ack $quiesce_ack_max] {
+  set_output_delay -clock clk -reference_pin $clock_reference -max $max $group
+  set_output_delay -clock clk -reference_pin $clock_reference -min $output_min $group
+}
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 2.0 [all_outputs]
+
+# The reset fans out to every flop and stays unbuffered until the resizer
+# runs after global placement. Its paths are cut for placement so that one
+# unbuffered net does not steer it, and the hook before clock tree synthesis
+# removes this exception again.
+set_false_path -from $reset
