@@ -10,7 +10,7 @@ LAYOUT = bash tools/layout.sh
 # equivalence of a netlist with the RTL, by eqcheck; Olivares-RPL's cones
 # through its CRC trees and RAM macros get a longer search on four threads
 EQUIVALENCE = bash tools/equivalence.sh
-EQUIVALENCE_RPL = EQUIVALENCE_BUDGET=3600 EQUIVALENCE_THREADS=4 bash tools/equivalence.sh
+EQUIVALENCE_RPL = EQUIVALENCE_BUDGET=7200 EQUIVALENCE_THREADS=4 bash tools/equivalence.sh
 
 # gate-level runs on Poppy with the ASAP7 cell models
 GATE_SIM = bash tools/gate_sim.sh
