@@ -3,7 +3,8 @@
 #
 # tools/equivalence.sh TOP FILE_LIST NETLIST STAGES WORK_DIR LIB..
 # STAGES is the folder that synthesis wrote with -stages. EQUIVALENCE_BUDGET
-# (seconds, 1,800 by default) and EQUIVALENCE_THREADS (1) set the search. Every wrapper
+# (seconds, 1,800 by default) and EQUIVALENCE_THREADS (eqcheck's own
+# default when unset) set the search. Every wrapper
 # rtl/NAME.v that has an ASAP7 view syn/NAME_asap7.v is read in that view,
 # as synthesis reads it. Both sides then carry the ASAP7 clock-gate cell and
 # the RAM macros, and eqcheck compares them as cells at their pins, so the
@@ -75,10 +76,12 @@ coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
 budget_wall_s: ${EQUIVALENCE_BUDGET:-1800}
-threads: ${EQUIVALENCE_THREADS:-1}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
+if [ -n "${EQUIVALENCE_THREADS:-}" ]; then
+  echo "threads: $EQUIVALENCE_THREADS" >>"$work/job.yaml"
+fi
 
 cd "$work"
 status=0
