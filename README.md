@@ -335,6 +335,11 @@ values.
 | Self-checking tests, pair bench and unit benches | all pass | 341 passed, 0 failed, none marked known (51 runs) | `make test` |
 | Self-checking tests, stack bench | all pass | 29 passed, 0 failed (14 runs, all at full width) | `make test` |
 | Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent (m43, m45), 2 waived (m41, m60) | `make mutants` |
+| Setup WNS and TNS at WC, BC | 0 ps or more | +300.6 ps and 0 ps at WC, +481.0 ps and 0 ps at BC | `make pnr` |
+| Hold WNS at WC, BC | 0 ps or more | +59.5 ps at WC, +35.4 ps at BC | `make pnr` |
+| Routing | every net routed, no router DRC violation | 121,892 nets routed, none open, 2 violations (not met) | `make pnr` |
+| Die, cell and macro area | none | die 320 x 320 um (102,400 um2), cells 12,642 um2 (20.8 % of the core beside the macros), 49 macros 38,885 um2 | `make pnr` |
+| Routed netlist against the RTL, macros compared at their pins | equivalent | equivalent, with the 49 macros compared at 8,364 pins | `make pnr` |
 
 Synthesis per unit (`make synth-rpl`, ASAP7 RVT, slow corner):
 
@@ -353,6 +358,65 @@ The synthesis script aims at 93 % of the period. Reported slack is against
 the full 3,125 ps. At the tool's default aim the same RTL missed by a few
 tens of picoseconds on the received-flit paths, though the tool's own
 layout estimate said the clock was met.
+
+The layout figures come from the second layout run of the Olivares-RPL
+steps of `make pnr` on the RTL of this release, with the synthesis step's
+slack check passed over (as `make -o pnr-rpl-synth pnr-rpl` does), because
+that synthesis misses the clock by 15.5 ps (see Known issues). On four
+cores of a busy machine the layout took 18 minutes and the equivalence
+check 54 minutes.
+
+### Layout
+
+Olivares-RPL is laid out whole, in its shipped build. It has 10,154 pins,
+nearly all in the four flit and payload buses, and 49 RAM macros: 10
+`fakeram7_256x256` for the replay buffer and 39 `fakeregfile_128x64` for
+the receive buffer. The pins alone would fit on the 270 um square of
+Olivares-LPM, but the macros with their 2 um halos take about 51,000 um2,
+which is 72 % of that core. We use a 320 x 320 um die instead. The macros
+then cover about half of the core, and the cells fill a fifth of the rest.
+
+`make pnr-rpl` synthesizes the shipped build with its RAMs mapped to the
+macros, as `make synth-rpl` does, and keeps the synthesis stages for the
+equivalence check. It runs the OpenROAD flow for ASAP7 on that netlist with
+`syn/olv_rpl_config.mk` and the layout constraints `syn/olv_rpl_layout.sdc`
+at the WC and BC corners, and reads the flow's reports with
+`syn/layout_summary.py`, which fails as it does for Olivares-LPM and writes
+`build/pnr_rpl/layout/summary.txt`. It then proves the routed netlist
+equivalent to the RTL. The reference reads the two RAM wrappers in their
+macro-mapped views from `syn/`, so both sides hold the same macros and the
+check compares the nets at their pins. The behavioural RAM models are not
+part of that proof. `make pnr` runs these steps beside those of
+Olivares-LPM.
+
+The macro placer left some register-file macros with their pin column
+within a few nanometres of an M5 track. The router then reached those pins
+through vias that break the M4 spacing rules to the macro's own supply
+rails, which run 0.024 um from the pins. Our first run ended with 3,287
+violations, about 2,800 of them on six such macros. A hook after macro
+placement (`syn/layout_macro_pins.tcl`) now moves every macro by less than
+half a track so that its pins lie halfway between two M5 tracks. The second
+run ended with 2 violations.
+
+As for Olivares-LPM, port delays count from the clock at our own flops,
+and the reset is timed from clock tree synthesis on. The constraint file
+gives the reason for each value.
+
+| Ports | Maximum delay outside | Minimum | Reason |
+|---|---|---|---|
+| `s_flit_valid`, `s_flit_data`, `m_flit_ready`, `ll_quiesce_req`, `ll_link_up`, `ll_rx_drop` | 400 ps | 30 ps | Olivares-LPM drives them from its registers through at most a few gates |
+| `m_rx_ready` | 400 ps | 30 ps | from a register (Integration notes) |
+| `s_tx_valid`, `s_tx_vc`, `s_tx_data`, APB inputs, `rst_n` | 625 ps | 30 ps | not specified, so a fifth of the period as in synthesis |
+| `m_flit_valid`, `m_flit_data`, `s_flit_ready`, `ll_retrain_req` | 2,500 ps | −20 ps | Olivares-LPM is timed with its inputs arriving 625 ps after the clock |
+| `ll_quiesce_ack` | 1,600 ps | −20 ps | combinational from `s_tx_valid`, and the LPM's own path from this pin takes at most 1,547 ps at WC |
+| transaction-layer and APB outputs, `irq` | 625 ps | −20 ps | not specified, so a fifth of the period |
+
+An output delay of 2,500 ps means that the output must reach the pin
+625 ps after the clock. The minimum delays stand for a launching flop at
+the pin (34 ps of clock-to-Q at BC) and a capturing flop with 20 ps of
+hold. The worst setup path at WC runs from `s_flit_data` through the
+receive CRC check to the credit registers of the link control. The clock
+tree is about 600 ps deep at WC.
 
 ### Stack bench
 
@@ -378,9 +442,28 @@ and every stack run is full width.
 
 ### Known issues
 
-- Line and branch coverage, formal proofs, layout, equivalence and
-  gate-level checks of Olivares-RPL are not done. `make coverage` and
-  `make formal` cover Olivares-LPM only.
+- Line and branch coverage, formal proofs and gate-level checks of
+  Olivares-RPL are not done. `make coverage` and `make formal` cover
+  Olivares-LPM only.
+- Synthesis of the current RTL misses 3,125 ps by 15.5 ps, from
+  `s_flit_data` through the receive CRC check to the credit registers of
+  the link control (`s_flit_data[2201]` to `u_link/g_vc[1].tx_credit_reg`,
+  `make synth-rpl` and `make pnr-rpl`). `make pnr-rpl` therefore stops after
+  synthesis, and the layout figures were taken past that check. Synthesis
+  budgets every input at a fifth of the period, where the layout gives the
+  LPM side 400 ps.
+- The layout ends with 2 router DRC violations, both an end-of-line
+  keep-out on M5 at one pin of the register-file macro at the right edge,
+  near (298.2, 19.6) um, where that macro's pins face another macro's
+  across an 11 um channel. The sign-off therefore fails. A further call of
+  the router on the routed layout, tried outside the flow, also ended with
+  2 after 32 rounds. A third run of the flow was not made.
+- The layout takes 400 ps for the LPM's outputs on the LPM side, which
+  Olivares-LPM's own constraints do not promise (they let its outputs
+  arrive as late as 2,500 ps). A top level that joins the two blocks must
+  check those paths.
+- The macros' Liberty views have one corner, which the layout uses at WC
+  and BC alike.
 - The RAM macro mappings read the last read address again in every idle
   cycle to hold their data, which narrows the wrappers' contract (design
   description, RAM wrappers). They have not been simulated, since the
@@ -455,8 +538,10 @@ make lint elab test coverage formal mutants
   outside CI). `make model-ablate` takes each protection rule of the
   Olivares-RPL model out of a copy and checks that the copy fails, or
   passes where the interface specification says so (about 15 minutes).
-- `make pnr` takes the default build through synthesis and layout and
-  checks the result (see Layout). It runs outside CI.
+- `make pnr` takes the default build of Olivares-LPM and the shipped build
+  of Olivares-RPL through synthesis and layout and checks the results (see
+  each block's Layout section). `make pnr-rpl` runs the Olivares-RPL steps
+  alone. Both run outside CI.
 - `make mutants` applies each planted fault of `dv/mutants/mutants.tsv` to a
   copy of the committed project and runs its named test. It fails on a
   fault that is neither killed nor listed in `dv/mutants/accepted.tsv` with
