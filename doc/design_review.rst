@@ -426,8 +426,11 @@ unit benches are named by their folder.
        link never falls silent and never enters L0s or L1.
      - medium
      - No repeat when nothing is known to be missing (*n* equals *a*).
-     - Unit bench rpl_seq (random traffic with bad flits against its
-       model). No directed case.
+     - ``test_rpl_review`` (r11_idle_after_repair: a lost flit, a flit
+       lost twice, a corrupt and a dropped ACK flit on an idle link, then
+       no flit and no NAK timeout for 3,200 cycles) on all four builds.
+       Unit bench rpl_seq (random traffic with bad flits against its
+       model).
    * - R12
      - The transaction layer presents a payload in the cycle the LPM commits
        to L1 with the registered acknowledgement still high, so L1 is

@@ -64,7 +64,11 @@ time are measured in the tests and printed as ``MEASURE`` lines.
        cycles at every phase, and beside a stalled VC, against the bound of
        10 × ``NUM_VC`` cycles.
    * - ``test_rpl_review``
-     - One or more cases for each finding R1 to R6 of the design review.
+     - One or more cases for each finding R1 to R6 of the design review,
+       and R11: after a lost flit is repaired, or an ACK flit is spoiled on
+       an idle link, neither end sends a flit once its owed ACK flits have
+       gone (2 × ``NUM_VC`` × (``ACK_DELAY`` + 2) cycles), and
+       ``CNT_NAK_TIMEOUT`` stays still.
    * - ``test_rpl_replay``
      - A corrupt flit in a replay run, a replay of a replay, a NAK during
        a run, a NAK meeting the replay timer, sequence and window wrap,

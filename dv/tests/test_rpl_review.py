@@ -1,18 +1,26 @@
-"""Directed cases of the Olivares-RPL design review findings R1 to R6 on the pair bench."""
+"""Directed cases of the Olivares-RPL design review findings R1 to R6 and R11 on the pair bench."""
+
+import functools
 
 import cocotb
 
 from rpl_channel import CORRUPT, DROP, LOSE
 from rpl_directed import Delivery, PulseWatch, SwitchWatch, enable_both, expect, make_bench, wait_quiet
-from rpl_flit import T_ACK, T_DATA, T_INIT
+from rpl_flit import SEQ_MOD, T_ACK, T_DATA, T_INIT
 from rpl_model import (
     INIT,
     REG_ACK_DELAY,
+    REG_CNT_CRC,
+    REG_CNT_DROP,
     REG_CNT_FLUSH,
+    REG_CNT_NAK_RX,
+    REG_CNT_NAK_TIMEOUT,
+    REG_CNT_NAK_TX,
     REG_CNT_REPLAY,
     REG_CNT_RETRAIN,
     REG_CNT_REFRESH,
     REG_IRQ_STATUS,
+    REG_NAK_TIMEOUT,
     REG_REFRESH_TIMEOUT,
     REG_RETRY_LIMIT,
     REG_STATUS,
@@ -400,3 +408,128 @@ async def r6_quiesce_drain(dut, case):
     if not await link.quiesce_episode(40, wait_limit=400):
         raise CheckError("L1 not reached once both ends were idle")
     await run_and_drain(bench, 200)
+
+
+# R11: the NAK timer on an idle link
+
+NAK_TIMEOUT = 100
+QUIET_WINDOW = 3200
+
+
+class QuietWatch:
+    """Fails on any flit at either m_flit port after quiet, except ACK flits without a NAK within settle cycles."""
+
+    def __init__(self, bench, settle):
+        self.bench = bench
+        self.settle = settle
+        self.quiet_at = None
+        self.late = {port.name: [] for port in bench.ports}
+        bench.hooks.append(self.on_cycle)
+
+    def start(self):
+        self.quiet_at = self.bench.cycle
+        for port in self.bench.ports:
+            self.bench.watch[port.name].sent_hooks.append(functools.partial(self.on_sent, port.name))
+
+    def on_sent(self, name, cycle, flit):
+        if flit.kind != T_ACK or flit.nak is not None:
+            self.bench.fail("port %s: %s sent %d cycles after quiet" % (name, flit, cycle - self.quiet_at))
+        elif cycle > self.quiet_at + self.settle:
+            self.bench.fail("port %s: ACK flit sent %d cycles after quiet, settle %d"
+                            % (name, cycle - self.quiet_at, self.settle))
+        self.late[name].append(cycle - self.quiet_at)
+
+    def on_cycle(self, cycle):
+        if self.quiet_at is None or cycle <= self.quiet_at + self.settle:
+            return
+        for port in self.bench.ports:
+            if int(port.h["m_flit_valid"].value):
+                self.bench.fail("port %s: m_flit_valid %d cycles after quiet" % (port.name, cycle - self.quiet_at))
+
+
+@cocotb.test()
+@cocotb.parametrize(case=["lost", "lost_twice", "corrupt_ack", "dropped_ack"])
+async def r11_idle_after_repair(dut, case):
+    """A lost DATA flit repaired, or an ACK flit spoiled on an idle link, then nothing sent and no NAK timeout."""
+    bench = await make_bench(dut, variant=60 + ["lost", "lost_twice", "corrupt_ack", "dropped_ack"].index(case))
+    a, b = bench.a, bench.b
+    for port in bench.ports:
+        await bench.write(port, REG_NAK_TIMEOUT, NAK_TIMEOUT)
+        port.receiver.set_all("always")
+    await wait_quiet(bench)
+    await bench.idle(3 * bench.latency)
+    for port in bench.ports:
+        for address in (REG_CNT_CRC, REG_CNT_DROP, REG_CNT_NAK_TX, REG_CNT_NAK_RX, REG_CNT_NAK_TIMEOUT,
+                        REG_CNT_REPLAY):
+            await bench.write(port, address, 0)
+    start = bench.cycle
+
+    # Each header returns one VC's count and an owed ACK waits up to
+    # ACK_DELAY cycles, so the counts freed before quiet all go out within
+    # 2 x NUM_VC ACK flits. Nothing received after quiet owes another.
+    ack_delay = 16
+    settle = 2 * bench.num_vc * (ack_delay + 2)
+    quiet = QuietWatch(bench, settle)
+
+    burst = 8
+    target = (bench.rules["A"].new_count + 3) % SEQ_MOD
+    losses = {"lost": 1, "lost_twice": 2}.get(case, 0)
+    lost = []
+
+    def lose(flit):
+        if flit.kind == T_DATA and flit.seq == target and len(lost) < losses:
+            lost.append(bench.cycle)
+            return True
+        return False
+
+    if losses:
+        bench.channel_ab.lose_filter = lose
+    a.sender.set_rate(1.0, limit=a.sender.taken_total + burst, vcs=[0])
+    await bench.wait_until(lambda: a.sender.taken_total >= a.sender.limit, 200, "burst taken")
+    if case in ("corrupt_ack", "dropped_ack"):
+        # A's idle-sender ACK flit, sent ACK_DELAY cycles after the burst
+        # and before B's acknowledgement can return, reaches B with nothing
+        # missing, so B's NAK names a number A has not used
+        bench.channel_ab.plan(CORRUPT if case == "corrupt_ack" else DROP, lambda flit: flit.kind == T_ACK)
+        await bench.wait_until(lambda: not bench.channel_ab.planned, 400, "spoiled ACK flit at B")
+        await bench.wait_until(lambda: bench.watch["B"].naks_sent(start) >= 1, 20, "NAK from B")
+    await wait_quiet(bench)
+    bench.channel_ab.lose_filter = None
+    if len(lost) != losses:
+        raise CheckError("bench: seq %d lost %d times, planned %d" % (target, len(lost), losses))
+    quiet.start()
+    last_nak = max(cycle for cycle, flit in bench.watch["B"].sent if flit.kind in (T_DATA, T_ACK)
+                   and flit.nak is not None)
+    timeouts = await bench.read(b, REG_CNT_NAK_TIMEOUT)
+
+    # A timer left running would expire many times over, and the window
+    # also outlasts the reset replay and refresh timeouts together
+    window = max(QUIET_WINDOW, last_nak + 3 * NAK_TIMEOUT - bench.cycle)
+    await bench.idle(window)
+    await expect(bench, b, REG_CNT_NAK_TIMEOUT, timeouts, "CNT_NAK_TIMEOUT after quiet")
+    bench.final_checks()
+
+    # counts of the repair, all from the specification's rules
+    expected_timeouts = 1 if case == "lost_twice" else 0
+    if timeouts != expected_timeouts:
+        raise CheckError("CNT_NAK_TIMEOUT %d at B before quiet, expected %d" % (timeouts, expected_timeouts))
+    # The gap NAKs [target, target + 1) and the timeout NAKs [a, n); a
+    # spoiled ACK flit NAKs [n, n + 1), where n is A's next number
+    unused = bench.rules["A"].new_count % SEQ_MOD
+    wanted = {"lost": [(target, 1)], "lost_twice": [(target, 1), (target, burst - 3)]}.get(case, [(unused, 1)])
+    ranges = [flit.nak for cycle, flit in bench.watch["B"].sent if cycle >= start and flit.kind in (T_DATA, T_ACK)
+              and flit.nak is not None]
+    if ranges != wanted or bench.watch["A"].naks_sent(start):
+        raise CheckError("NAKs sent by B %s, expected %s, and %d by A" % (ranges, wanted,
+                                                                       bench.watch["A"].naks_sent(start)))
+    naks = len(ranges)
+    await expect(bench, b, REG_CNT_NAK_TX, naks, "CNT_NAK_TX")
+    await expect(bench, a, REG_CNT_NAK_RX, naks, "CNT_NAK_RX")
+    await expect(bench, a, REG_CNT_NAK_TIMEOUT, 0, "CNT_NAK_TIMEOUT")
+    await expect(bench, a, REG_CNT_REPLAY, losses, "CNT_REPLAY")
+    await expect(bench, b, REG_CNT_CRC, int(case == "corrupt_ack"), "CNT_CRC")
+    await expect(bench, b, REG_CNT_DROP, int(case == "dropped_ack"), "CNT_DROP")
+    late = ["%s at +%s" % (name, ", +".join(map(str, cycles))) for name, cycles in quiet.late.items() if cycles]
+    print("MEASURE R11 %s, NAK_TIMEOUT %d, L=%d: %d NAKs, CNT_NAK_TIMEOUT %d, then %d cycles quiet; "
+          "ACK flits after quiet: %s (settle %d)" % (case, NAK_TIMEOUT, bench.latency, naks, timeouts, window,
+                                                    ", ".join(late) or "none", settle))

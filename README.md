@@ -486,9 +486,6 @@ and every stack run is full width.
 - The receive switching bound of 10 × `NUM_VC` cycles is argued for
   consumers whose ready is high at least once in every 8 cycles and tested
   with periodic patterns. It is not proved.
-- The NAK-timeout rule for an idle link (design review, R11) is checked
-  only by the sequence tracker's bench against its model, without a
-  directed case.
 - Taken out of a copy of the Murphi model, five protection rules leave the
   copy passing (NAK from the next unseen number, the idle-sender ACK, the
   replay on link-up, the coalesced NAK range, the retry count cleared on
