@@ -80,6 +80,15 @@ time are measured in the tests and printed as ``MEASURE`` lines.
    * - ``test_rpl_corner``
      - A DATA flit for an occupied slot, and a split fixed with ``ENABLE``
        held.
+   * - ``test_rpl_limits``
+     - Register limits on all four builds. ``CNT_CRC``, ``CNT_DROP`` and
+       ``CNT_PROTO`` driven past 0xFFFF, then cleared. Each VC's
+       ``CREDIT`` taking the sum one past ``RX_DEPTH``, with every
+       ``ENABLE`` write setting bit 6 again. Uneven regions with a VC of
+       size 0, where the peer takes exactly each region, and ``CREDIT``
+       written while running, which counts only from the next enable. A
+       payload for a VC without a region waits. ``RETRY_LIMIT`` of 0 and
+       15, and DATA flits at the edges of the receive window.
 
 Unit benches
 ------------
