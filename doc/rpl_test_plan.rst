@@ -89,6 +89,15 @@ time are measured in the tests and printed as ``MEASURE`` lines.
        written while running, which counts only from the next enable. A
        payload for a VC without a region waits. ``RETRY_LIMIT`` of 0 and
        15, and DATA flits at the edges of the receive window.
+   * - ``test_rpl_flush``
+     - A disable while the LPM holds off a flit, which stays presented and
+       unchanged, and a disable with payloads held for a stalled consumer,
+       which are all lost and reported. A disable in INIT with an INIT
+       held, which reports nothing. ``ll_quiesce_req`` with both ends
+       DISABLED, then with one in INIT. Disables and one-sided resets
+       under saturated traffic with faults, counted in ``CNT_FLUSH``.
+       ``s_tx_ready``, ``tx_credit`` and ``m_rx_valid`` are low whenever
+       ``tl_up`` is.
 
 Unit benches
 ------------
