@@ -76,10 +76,12 @@ time are measured in the tests and printed as ``MEASURE`` lines.
    * - ``test_rpl_counters``
      - Every counter and interrupt bit provoked and checked, protocol errors
        of every kind, the credit split error, and a reset of one port in
-       mid-traffic with an access in the first cycle after it.
+       mid-traffic with an access in the first cycle after it, so also
+       ``CAP`` and the ``CREDIT`` registers of each build. Runs on all four
+       builds.
    * - ``test_rpl_corner``
      - A DATA flit for an occupied slot, and a split fixed with ``ENABLE``
-       held.
+       held. Runs on all four builds.
    * - ``test_rpl_limits``
      - Register limits on all four builds. ``CNT_CRC``, ``CNT_DROP`` and
        ``CNT_PROTO`` driven past 0xFFFF, then cleared. Each VC's
