@@ -100,6 +100,16 @@ time are measured in the tests and printed as ``MEASURE`` lines.
        under saturated traffic with faults, counted in ``CNT_FLUSH``.
        ``s_tx_ready``, ``tx_credit`` and ``m_rx_valid`` are low whenever
        ``tl_up`` is.
+   * - ``test_rpl_rules``
+     - Port rules on all four builds. ``s_tx_ready`` with ``s_tx_valid`` low
+       follows ``s_tx_vc`` and the VC's credit. INITs exactly
+       ``INIT_INTERVAL`` apart at 1, 2, 7, 64 and 200, a shorter value
+       taking effect at once, and an INIT presented with the link down. A
+       ``REFRESH`` at an idle layer returns every VC's delivered count
+       within 2 × ``NUM_VC`` headers, then the layer falls silent. Every
+       word of the 12-bit address space, with ``pslverr`` exactly off the
+       map, writes to read-only registers ignored and address bits 1:0
+       ignored.
 
 Unit benches
 ------------

@@ -1,0 +1,218 @@
+"""Port rules of Olivares-RPL on the pair bench: s_tx_ready without a payload, the INIT cadence, the answer to REFRESH and the register map."""
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from rpl_directed import expect, inject, make_bench, wait_quiet
+from rpl_flit import SEQ_MOD, T_ACK, T_INIT, build_ack
+from rpl_model import (
+    ID_VALUE,
+    REG_CAP,
+    REG_CNT_PROTO,
+    REG_CREDIT0,
+    REG_ID,
+    REG_INIT_INTERVAL,
+    REG_IRQ_ENABLE,
+    REG_STATUS,
+)
+from rpl_traffic import CheckError
+
+ACK_DELAY = 16
+CREDIT_MOD = 512
+
+
+def settle_time(bench):
+    """Cycles for the ACK flits still owed at quiet to go out and arrive: 2 x NUM_VC of them, ACK_DELAY apart."""
+    return 2 * bench.num_vc * (ACK_DELAY + 2) + 2 * bench.latency + 20
+
+
+async def ready_per_vc(bench, port):
+    """s_tx_ready with s_tx_valid low and s_tx_vc set to each VC number in turn."""
+    readys = []
+    for vc in range(4):
+        port.tx_vc.set(vc)
+        await bench.cycles(2)
+        readys.append(int(port.h["s_tx_ready"].value))
+    return readys
+
+
+@cocotb.test()
+async def ready_without_valid(dut):
+    """s_tx_ready follows s_tx_vc and the VC's credit with s_tx_valid low, and is low for a VC the build lacks."""
+    bench = await make_bench(dut, variant=1)
+    a, b = bench.a, bench.b
+    await wait_quiet(bench)
+    await bench.idle(settle_time(bench))
+    if a.tx_valid.value:
+        raise CheckError("bench: a payload presented at A")
+    credit = int(a.h["tx_credit"].value)
+    wanted = [credit >> vc & 1 if vc < bench.num_vc else 0 for vc in range(4)]
+    readys = await ready_per_vc(bench, a)
+    if credit != (1 << bench.num_vc) - 1 or readys != wanted:
+        raise CheckError("idle A: tx_credit 0x%x, s_tx_ready per VC %s, expected %s" % (credit, readys, wanted))
+
+    # VC 0's credit used up behind a stalled consumer at B
+    b.receiver.set(0, "stalled")
+    region = b.model.regions[0]
+    a.sender.set_rate(1.0, limit=region, vcs=[0])
+    await bench.wait_until(lambda: a.sender.taken_total >= region, 4 * region, "VC 0's region taken")
+    await bench.idle(4 * bench.latency + 60)
+    credit = int(a.h["tx_credit"].value)
+    readys = await ready_per_vc(bench, a)
+    wanted = [0] + [1 if vc < bench.num_vc else 0 for vc in range(1, 4)]
+    if credit & 1 or readys != wanted:
+        raise CheckError("A with VC 0's credit used: tx_credit 0x%x, s_tx_ready per VC %s, expected %s"
+                         % (credit, readys, wanted))
+    b.receiver.set_all("always")
+    await wait_quiet(bench)
+    bench.final_checks()
+    print("MEASURE s_tx_ready without a payload: per VC %s with VC 0's credit used" % readys)
+
+
+@cocotb.test()
+async def init_cadence(dut):
+    """INITs at exactly INIT_INTERVAL apart at several values, a new value taking effect at once, and an INIT presented with the link down."""
+    bench = await make_bench(dut, variant=2, up=False)
+    a, b = bench.a, bench.b
+    for port in bench.ports:
+        await bench.program(port)
+
+    def inits(since):
+        return [cycle for cycle, flit in bench.watch["A"].sent if cycle >= since and flit.kind == T_INIT]
+
+    gaps = {}
+    for interval in (1, 2, 7, 64, 200):
+        await bench.write(a, REG_INIT_INTERVAL, interval)
+        since = bench.cycle
+        await bench.enable(a)
+        await bench.wait_until(lambda: len(inits(since)) >= 6, 7 * interval + 20, "six INITs at %d" % interval)
+        sent = inits(since)
+        gaps[interval] = sorted({later - earlier for earlier, later in zip(sent, sent[1:])})
+        await bench.disable(a)
+        await bench.idle(4)
+        if gaps[interval] != [interval]:
+            raise CheckError("INIT_INTERVAL %d: INITs at %s" % (interval, sent))
+
+    # shortened while counting: the next INIT is due at once
+    await bench.write(a, REG_INIT_INTERVAL, 1000)
+    since = bench.cycle
+    await bench.enable(a)
+    await bench.wait_until(lambda: inits(since), 20, "first INIT")
+    await bench.idle(100)
+    await bench.write(a, REG_INIT_INTERVAL, 20)
+    written = bench.cycle
+    await bench.wait_until(lambda: len(inits(since)) >= 2, 20, "INIT after the shorter interval was written")
+    shortened = inits(since)[1] - written
+    await bench.wait_until(lambda: len(inits(since)) >= 4, 80, "INITs at the shorter interval")
+    sent = inits(since)
+    if sent[2] - sent[1] != 20 or sent[3] - sent[2] != 20:
+        raise CheckError("INITs at %s after INIT_INTERVAL went from 1000 to 20" % sent)
+    await bench.disable(a)
+    await bench.idle(4)
+
+    # the first INIT is presented with the link down, and taken once it is up
+    bench.link.busy = True
+    bench.link.down()
+    await bench.write(a, REG_INIT_INTERVAL, 64)
+    await bench.enable(a)
+    enabled = bench.cycle
+    await bench.wait_until(lambda: int(a.h["m_flit_valid"].value), 6, "INIT on m_flit with ll_link_up low")
+    presented = bench.cycle - enabled
+    await bench.idle(100)
+    bench.link.restore()
+    bench.link.busy = False
+    await bench.enable(b)
+    await bench.wait_running(4 * bench.init_bound())
+    await wait_quiet(bench)
+    bench.final_checks()
+    print("MEASURE INIT cadence: gaps %s; next INIT %d cycles after INIT_INTERVAL was shortened; "
+          "INIT on m_flit %d cycles after ENABLE with the link down" % (gaps, shortened, presented))
+    if shortened > 4:
+        raise CheckError("next INIT %d cycles after INIT_INTERVAL was shortened below the time already counted"
+                         % shortened)
+
+
+@cocotb.test()
+async def refresh_answer(dut):
+    """A REFRESH received at an idle layer, beside a credit return that repeats the count: every VC's count goes out within 2 x NUM_VC headers, then silence."""
+    bench = await make_bench(dut, variant=3)
+    a, b = bench.a, bench.b
+    for port in bench.ports:
+        port.sender.set_rate(0.6, limit=40)
+        port.receiver.set_all("always")
+    await bench.wait_until(lambda: all(port.sender.taken_total >= 40 for port in bench.ports), 400, "traffic")
+    await wait_quiet(bench)
+    await bench.idle(settle_time(bench))
+
+    since = bench.cycle
+    seq = bench.rules["A"].new_count % SEQ_MOD
+    b_next = bench.rules["B"].new_count % SEQ_MOD
+    repeated = bench.rules["A"].credit_sent.get(0, 0)
+    inject(bench, b, build_ack(seq, b_next, credit=(0, repeated), refresh=1))
+    await bench.wait_until(lambda: b.rx_channel.empty(), 50, "REFRESH at B")
+    arrived = bench.cycle
+    await bench.idle(settle_time(bench) + 300)
+
+    sent = [(cycle, flit) for cycle, flit in bench.watch["B"].sent if cycle >= since]
+    if any(flit.kind != T_ACK or flit.refresh or flit.nak is not None for _, flit in sent):
+        raise CheckError("B answered the REFRESH with %s" % [str(flit) for _, flit in sent])
+    headers = [flit for _, flit in sent]
+    returned = {}
+    for flit in headers[:2 * bench.num_vc]:
+        if flit.credit is not None:
+            returned.setdefault(flit.credit[0], flit.credit[1])
+    delivered = {vc: b.receiver.delivered_per_vc[vc] % CREDIT_MOD for vc in range(bench.num_vc)}
+    if returned != delivered:
+        raise CheckError("first %d headers from B after the REFRESH returned %s, delivered %s"
+                         % (2 * bench.num_vc, returned, delivered))
+    last = sent[-1][0] - arrived if sent else None
+    if not sent or len(sent) > 2 * bench.num_vc or last > settle_time(bench):
+        raise CheckError("B sent %d ACK flits, the last %s cycles after the REFRESH arrived"
+                         % (len(sent), last))
+    await expect(bench, b, REG_CNT_PROTO, 0, "CNT_PROTO")
+    bench.final_checks()
+    print("MEASURE REFRESH at idle B: %d ACK flits, the last %d cycles after it arrived, counts %s"
+          % (len(sent), last, returned))
+
+
+async def access(bench, port, address, value=None, error=False):
+    if value is None:
+        result = await port.apb.read(address, error_expected=error)
+    else:
+        result = await port.apb.write(address, value, error_expected=error)
+    await RisingEdge(bench.dut.clk)
+    bench.progress()
+    return result
+
+
+@cocotb.test()
+async def register_map(dut):
+    """Every word of the 12-bit space: pslverr exactly off the map, writes to read-only registers ignored, bits 1:0 ignored."""
+    bench = await make_bench(dut, variant=4, up=False)
+    a = bench.a
+    errors = 0
+    for address in range(0, 0x1000, 4):
+        if a.model.mapped(address):
+            continue
+        await access(bench, a, address, error=True)
+        await access(bench, a, address, 0xFFFFFFFF, error=True)
+        errors += 1
+    read_only = (REG_ID, REG_CAP, REG_STATUS) + tuple(REG_CREDIT0 + 4 * vc for vc in range(bench.num_vc, 4))
+    for address in read_only:
+        await access(bench, a, address, 0xFFFFFFFF)
+        await bench.read(a, address)
+    await expect(bench, a, REG_ID, ID_VALUE, "ID after a write")
+    for offset in (1, 2, 3):
+        await expect(bench, a, REG_ID + offset, ID_VALUE, "ID at 0x%03x" % offset)
+    await bench.write(a, REG_IRQ_ENABLE + 3, 0x5A)
+    await expect(bench, a, REG_IRQ_ENABLE, 0x5A, "IRQ_ENABLE written at 0x%03x" % (REG_IRQ_ENABLE + 3))
+    await bench.write(a, REG_IRQ_ENABLE, 0)
+    await bench.bring_up()
+    for port in bench.ports:
+        port.sender.set_rate(0.5, limit=30)
+        port.receiver.set_all("always")
+    await bench.cycles(150)
+    await wait_quiet(bench)
+    bench.final_checks()
+    print("MEASURE register map: %d unmapped words refused on read and write, %d read-only registers kept"
+          % (errors, len(read_only)))
