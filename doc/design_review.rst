@@ -349,7 +349,8 @@ unit benches are named by their folder.
      - NAK from the next unseen number on a CRC failure or a drop report.
        ACK flits carry the sender's next sequence number, and an idle
        sender with unacknowledged flits sends one ACK flit.
-     - ``test_rpl_review`` (r3_last_flit at three latencies),
+     - ``test_rpl_review`` (r3_last_flit at three latencies, and with
+       ``ACK_DELAY`` 0 and 255),
        ``test_rpl_perf`` (single corrupt flit, dropped flit, lost tail,
        each against its bound).
    * - R4

@@ -214,7 +214,8 @@ async def r2_stalled_and_odd(dut):
 
 # R3: the last flit of a burst
 
-LAST_FLIT_CASES = ((4, 16), (16, 16), (40, 8))
+# (L, ACK_DELAY), with ACK_DELAY at both ends of its range among them
+LAST_FLIT_CASES = ((4, 16), (16, 16), (40, 8), (16, 0), (16, 255))
 
 
 @cocotb.test()
@@ -223,8 +224,12 @@ async def r3_last_flit(dut, case):
     """A corrupt, a dropped and a silently lost last flit of a burst, each with nothing behind it."""
     latency, ack_delay = LAST_FLIT_CASES[case]
     bench = await make_bench(dut, variant=20 + case, latency=latency)
+    round_trip = 2 * latency + ack_delay + 16
     for port in bench.ports:
         await bench.write(port, REG_ACK_DELAY, ack_delay)
+        if round_trip >= 256:
+            # the NAK timeout must stay above the round trip
+            await bench.write(port, REG_NAK_TIMEOUT, round_trip + 64)
         port.receiver.set_all("always")
     delivery = Delivery(bench.b)
     bounds = {CORRUPT: 2 * latency + ack_delay + 16, DROP: 2 * latency + ack_delay + 16,
