@@ -401,6 +401,8 @@ unit benches are named by their folder.
        and flits arriving meanwhile are discarded.
      - Unit bench rpl_link (test_init_held, and the random test, which must
        see kept causes). ``test_rpl_init`` with short INIT intervals.
+       ``test_rpl_rules`` (kept_cause, with the link kept up and with the
+       link falling before the INIT is taken).
    * - R9
      - Receive switching livelocks: ready of VC 0 high in even cycles and
        of VC 1 in odd cycles. Each switch presents the new payload a cycle

@@ -109,7 +109,9 @@ time are measured in the tests and printed as ``MEASURE`` lines.
        within 2 × ``NUM_VC`` headers, then the layer falls silent. Every
        word of the 12-bit address space, with ``pslverr`` exactly off the
        map, writes to read-only registers ignored and address bits 1:0
-       ignored.
+       ignored. A cause for going RUNNING kept behind an INIT held on
+       ``m_flit``, acted on once the INIT is taken or dropped when the link
+       falls first.
 
 Unit benches
 ------------

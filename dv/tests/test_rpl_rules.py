@@ -8,6 +8,7 @@ from rpl_flit import SEQ_MOD, T_ACK, T_INIT, build_ack
 from rpl_model import (
     ID_VALUE,
     REG_CAP,
+    REG_CNT_FLUSH,
     REG_CNT_PROTO,
     REG_CREDIT0,
     REG_ID,
@@ -216,3 +217,55 @@ async def register_map(dut):
     bench.final_checks()
     print("MEASURE register map: %d unmapped words refused on read and write, %d read-only registers kept"
           % (errors, len(read_only)))
+
+
+@cocotb.test()
+@cocotb.parametrize(link=["stays_up", "falls"])
+async def kept_cause(dut, link):
+    """B's INIT with SEEN reaches A while A's own INIT is held on m_flit: A goes RUNNING once it is taken, unless the link falls first."""
+    bench = await make_bench(dut, variant=5 + (link == "falls"), up=False)
+    a, b = bench.a, bench.b
+    a.settings.init_interval = 4
+    for port in bench.ports:
+        await bench.program(port)
+    await bench.enable(b)
+    await bench.idle(bench.rng.randint(5, 40))
+
+    # A's first INIT goes through, so B's INITs carry SEEN; the next ones
+    # are held at A
+    first = {}
+
+    def block_after_first(cycle, flit):
+        if flit.kind == T_INIT and not first:
+            first["cycle"] = cycle
+            bench.channel_ab.blocked = True
+
+    bench.link.busy = True
+    bench.watch["A"].sent_hooks.append(block_after_first)
+    await bench.enable(a)
+    await bench.wait_until(lambda: any(event == "cause kept" for _, event in a.model.log), 400, "a kept cause at A")
+    bench.watch["A"].sent_hooks.remove(block_after_first)
+    await bench.idle(bench.rng.randint(2, 30))
+    if a.tl_up:
+        raise CheckError("port A went RUNNING with its INIT still held on m_flit")
+    if link == "falls":
+        bench.link.down()
+        await bench.idle(bench.rng.randint(5, 30))
+        if a.model.kept is not None:
+            raise CheckError("bench: the model kept the cause across the link's fall")
+        bench.link.restore()
+    else:
+        bench.channel_ab.blocked = False
+    bench.link.busy = False
+    await bench.wait_running(4 * bench.init_bound())
+    events = [event for _, event in a.model.log]
+    await wait_quiet(bench)
+    for port in bench.ports:
+        port.sender.set_rate(0.6, limit=40)
+        port.receiver.set_all("always")
+    await bench.cycles(200)
+    await wait_quiet(bench)
+    bench.final_checks()
+    for port in bench.ports:
+        await expect(bench, port, REG_CNT_FLUSH, 0, "CNT_FLUSH")
+    print("MEASURE kept cause, link %s: events at A %s" % (link, events))
