@@ -111,7 +111,10 @@ time are measured in the tests and printed as ``MEASURE`` lines.
        map, writes to read-only registers ignored and address bits 1:0
        ignored. A cause for going RUNNING kept behind an INIT held on
        ``m_flit``, acted on once the INIT is taken or dropped when the link
-       falls first.
+       falls first. Both ACK flits of a single DATA flit (the idle
+       sender's and the receiver's) move by exactly the change of
+       ``ACK_DELAY`` from 1 to 255, and 0 sends no later than 1. A
+       ``REPLAY_TIMEOUT`` of 0 replays exactly as 1 does.
 
 Unit benches
 ------------

@@ -1,19 +1,22 @@
-"""Port rules of Olivares-RPL on the pair bench: s_tx_ready without a payload, the INIT cadence, the answer to REFRESH and the register map."""
+"""Port rules of Olivares-RPL on the pair bench: s_tx_ready, the INIT cadence and kept cause, REFRESH, the register map and timer values."""
 
 import cocotb
 from cocotb.triggers import RisingEdge
 
 from rpl_directed import expect, inject, make_bench, wait_quiet
-from rpl_flit import SEQ_MOD, T_ACK, T_INIT, build_ack
+from rpl_flit import SEQ_MOD, T_ACK, T_DATA, T_INIT, build_ack
 from rpl_model import (
     ID_VALUE,
     REG_CAP,
     REG_CNT_FLUSH,
     REG_CNT_PROTO,
     REG_CREDIT0,
+    REG_ACK_DELAY,
     REG_ID,
     REG_INIT_INTERVAL,
     REG_IRQ_ENABLE,
+    REG_REPLAY_TIMEOUT,
+    REG_RETRY_LIMIT,
     REG_STATUS,
 )
 from rpl_traffic import CheckError
@@ -269,3 +272,74 @@ async def kept_cause(dut, link):
     for port in bench.ports:
         await expect(bench, port, REG_CNT_FLUSH, 0, "CNT_FLUSH")
     print("MEASURE kept cause, link %s: events at A %s" % (link, events))
+
+
+@cocotb.test()
+async def ack_delay_steps(dut):
+    """One DATA flit on an idle link at several ACK_DELAY values: both ACK flits move by exactly the change of ACK_DELAY."""
+    bench = await make_bench(dut, variant=7)
+    a, b = bench.a, bench.b
+    for port in bench.ports:
+        port.receiver.set_all("always")
+    offsets = {}
+    for delay in (0, 1, 5, 16, 100, 255):
+        for port in bench.ports:
+            await bench.write(port, REG_ACK_DELAY, delay)
+        await wait_quiet(bench)
+        await bench.idle(2 * bench.num_vc * (delay + 2) + 2 * bench.latency + 20)
+        since = bench.cycle
+        a.sender.set_rate(1.0, limit=a.sender.taken_total + 1, vcs=[0])
+        await bench.wait_until(lambda: a.sender.taken_total >= a.sender.limit, 20, "payload taken")
+        await wait_quiet(bench)
+        sent = bench.watch["A"].data_sends(a.sender.last_data)[0]
+        arrived = [cycle for cycle, flit, _, _ in bench.watch["B"].taken if cycle >= since and flit.kind == T_DATA][0]
+        idle_ack = [cycle for cycle, flit in bench.watch["A"].sent if cycle > sent and flit.kind == T_ACK]
+        answer = [cycle for cycle, flit in bench.watch["B"].sent if cycle >= arrived and flit.kind == T_ACK]
+        if not idle_ack or not answer:
+            raise CheckError("ACK_DELAY %d: ACK flits from A at %s and from B at %s" % (delay, idle_ack, answer))
+        offsets[delay] = (idle_ack[0] - sent - delay, answer[0] - arrived - delay)
+    print("MEASURE ACK flit after the DATA flit, less ACK_DELAY (idle sender at A, answer at B): %s" % offsets)
+    if len({offsets[delay] for delay in offsets if delay}) != 1:
+        raise CheckError("ACK flits do not move with ACK_DELAY: %s" % offsets)
+
+    # 0 sends in the first owed cycle, which 1 may also do
+    if any(not one <= zero <= one + 1 for zero, one in zip(offsets[0], offsets[1])):
+        raise CheckError("ACK flits at ACK_DELAY 0 against 1: %s" % offsets)
+    bench.final_checks()
+
+
+async def replay_timer_trial(bench, timeout):
+    """A payload whose acknowledgements are all lost for 200 cycles; A's DATA sends as offsets from the first."""
+    a = bench.a
+    await bench.write(a, REG_REPLAY_TIMEOUT, timeout)
+    await wait_quiet(bench)
+    await bench.idle(settle_time(bench))
+    bench.channel_ba.lose_filter = lambda flit: True
+    a.sender.set_rate(1.0, limit=a.sender.taken_total + 1, vcs=[0])
+    await bench.wait_until(lambda: a.sender.taken_total >= a.sender.limit, 20, "payload taken")
+    await bench.cycles(200)
+    sends = bench.watch["A"].data_sends(a.sender.last_data)
+    bench.channel_ba.lose_filter = None
+    await bench.write(a, REG_REPLAY_TIMEOUT, 1024)
+    await wait_quiet(bench)
+    return [cycle - sends[0] for cycle in sends if cycle - sends[0] < 150]
+
+
+@cocotb.test()
+async def replay_timeout_zero(dut):
+    """REPLAY_TIMEOUT of 0 replays exactly as a value of 1 does, and 2 differently."""
+    bench = await make_bench(dut, variant=8)
+    bench.link.retrain_response = False
+    for port in bench.ports:
+        port.receiver.set_all("always")
+    await bench.write(bench.a, REG_RETRY_LIMIT, 15)
+    sends = {}
+    for timeout in (0, 1, 2):
+        sends[timeout] = await replay_timer_trial(bench, timeout)
+    bench.final_checks()
+    print("MEASURE DATA sends in the first 150 cycles at REPLAY_TIMEOUT 0, 1, 2: %d, %d, %d; first offsets %s, %s, %s"
+          % tuple([len(sends[value]) for value in (0, 1, 2)] + [sends[value][:6] for value in (0, 1, 2)]))
+    if sends[0] != sends[1]:
+        raise CheckError("REPLAY_TIMEOUT 0 sends at %s, 1 at %s" % (sends[0][:12], sends[1][:12]))
+    if sends[2] == sends[1] or len(sends[1]) < 10:
+        raise CheckError("bench: REPLAY_TIMEOUT 1 and 2 gave sends at %s and %s" % (sends[1][:12], sends[2][:12]))
