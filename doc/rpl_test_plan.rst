@@ -115,6 +115,13 @@ time are measured in the tests and printed as ``MEASURE`` lines.
        sender's and the receiver's) move by exactly the change of
        ``ACK_DELAY`` from 1 to 255, and 0 sends no later than 1. A
        ``REPLAY_TIMEOUT`` of 0 replays exactly as 1 does.
+   * - ``test_rpl_quiesce``
+     - Bursts both ways under random ``ll_quiesce_req`` windows and L1
+       episodes, with and without faults, on all four builds. A monitor
+       per port fails on ``ll_quiesce_ack`` after a cycle in which the
+       port had own flits unacknowledged, credits of the peer out, a
+       payload in its receive buffer or a freed count not yet sent, as
+       far as these show at the ports.
 
 Unit benches
 ------------
