@@ -73,6 +73,8 @@ time are measured in the tests and printed as ``MEASURE`` lines.
      - A corrupt flit in a replay run, a replay of a replay, a NAK during
        a run, a NAK meeting the replay timer, sequence and window wrap,
        credit exhaustion per VC, a lost ACK flit and a lost credit return.
+       The link falling in the middle of a run, after which every
+       unacknowledged flit is replayed from the oldest.
    * - ``test_rpl_counters``
      - Every counter and interrupt bit provoked and checked, protocol errors
        of every kind, the credit split error, and a reset of one port in

@@ -363,3 +363,53 @@ async def lost_credit_refresh(dut):
     await expect(bench, bench.a, REG_CNT_REFRESH, 1, "CNT_REFRESH")
     await expect(bench, bench.a, REG_CNT_REPLAY_TIMER, 0, "CNT_REPLAY_TIMER")
     await exact_counters(bench)
+
+
+# link-down during a replay run
+
+@cocotb.test()
+async def link_down_in_run(dut):
+    """The link falls in the middle of a replay run: on its return every unacknowledged flit is replayed, from the oldest."""
+    bench = Bench(dut, variant=24, latency=16)
+    watch_both(bench)
+    await bench.start()
+    await bench.bring_up(settings=whole_split_of(dut))
+    spoiler = Spoiler(bench, new_faults={index: LOSE for index in range(4, 16)})
+    episode = {}
+
+    def fall_in_run(cycle, flit):
+        if spoiler.run_index == 5 and "task" not in episode:
+            episode["task"] = cocotb.start_soon(bench.link.fault_episode(30))
+            episode["fell"] = cycle
+
+    bench.watch["A"].sent_hooks.append(fall_in_run)
+    saturate(bench, 24, vcs=[0])
+    await bench.wait_until(lambda: "task" in episode, 400, "the link falling in the run")
+    await episode["task"]
+    # ll_link_up is driven high from the next cycle
+    risen = bench.cycle + 1
+    rules = bench.rules["A"]
+    unacknowledged = [(rules.acked + index) % 1024 for index in range((rules.new_count - rules.acked) % 1024)]
+    await wait_quiet(bench)
+    bench.final_checks()
+    sent = [(cycle, flit.seq) for cycle, flit in bench.watch["A"].sent if flit.kind == T_DATA]
+    before = [seq for cycle, seq in sent if cycle < risen]
+    after = [(cycle, seq) for cycle, seq in sent if cycle >= risen]
+    bench.log.info("link fell at cycle %d in the run, rose at %d; unacknowledged %s; DATA sent after %s",
+                   episode["fell"], risen, unacknowledged, after[:12])
+
+    # The run goes on where it stopped until the widened run has read the
+    # oldest flit again, which takes two cycles like any run's start; as
+    # for a NAK that takes a run back, we allow two more.
+    back = [index for index, (cycle, seq) in enumerate(after) if unacknowledged and seq == unacknowledged[0]]
+    carried = [seq for _, seq in after[:back[0]]] if back else []
+    rest = [seq for _, seq in after[back[0]:]] if back else []
+    if not back or not 2 <= after[back[0]][0] - risen <= 4 or rest != unacknowledged \
+            or carried != [(before[-1] + 1 + index) % 1024 for index in range(len(carried))]:
+        raise CheckError("after the link rose at cycle %d with %s unacknowledged, A sent %s"
+                         % (risen, unacknowledged, after[:len(unacknowledged) + 4]))
+    await exact_counters(bench)
+    await expect(bench, bench.a, REG_CNT_REPLAY_TIMER, 0, "CNT_REPLAY_TIMER")
+    print("MEASURE link down in a replay run: %d flits unacknowledged at its return, replayed from the oldest "
+          "%d cycles after the rise, after %d of the old run" % (len(unacknowledged), after[back[0]][0] - risen,
+                                                                 len(carried)))
