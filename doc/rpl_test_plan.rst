@@ -74,7 +74,10 @@ time are measured in the tests and printed as ``MEASURE`` lines.
        a run, a NAK meeting the replay timer, sequence and window wrap,
        credit exhaustion per VC, a lost ACK flit and a lost credit return.
        The link falling in the middle of a run, after which every
-       unacknowledged flit is replayed from the oldest.
+       unacknowledged flit is replayed from the oldest. A
+       ``REPLAY_TIMEOUT`` of 10 under saturated traffic, where
+       acknowledgements keep passing runs and no flit is replayed that an
+       acknowledgement taken two cycles before its send had covered.
    * - ``test_rpl_counters``
      - Every counter and interrupt bit provoked and checked, protocol errors
        of every kind, the credit split error, and a reset of one port in

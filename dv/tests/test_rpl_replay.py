@@ -413,3 +413,63 @@ async def link_down_in_run(dut):
     print("MEASURE link down in a replay run: %d flits unacknowledged at its return, replayed from the oldest "
           "%d cycles after the rise, after %d of the old run" % (len(unacknowledged), after[back[0]][0] - risen,
                                                                  len(carried)))
+
+
+@cocotb.test()
+async def ack_passes_run(dut):
+    """REPLAY_TIMEOUT below the gap between ACK flits under saturated traffic: acknowledgements keep passing runs, which skip what they acknowledge."""
+    bench = await make_bench(dut, variant=25, latency=16, settings=whole_split_of(dut))
+    a = bench.a
+    await bench.write(a, REG_REPLAY_TIMEOUT, 10)
+    acked_at = []
+    stale = []
+
+    def on_taken(cycle, flit):
+        if flit.good and flit.kind in (T_DATA, T_ACK):
+            acked_at.append((cycle, flit.ack))
+
+    def acked_by(cycle):
+        """A's acknowledgement as of the flits it took up to cycle."""
+        value = None
+        for taken, ack in acked_at:
+            if taken > cycle:
+                break
+            value = ack
+        return value
+
+    seen = set()
+
+    def on_sent(cycle, flit):
+        if flit.kind != T_DATA:
+            return
+        key = (flit.vc, flit.payload)
+        if key in seen:
+            # read a cycle ahead, so an acknowledgement taken two cycles
+            # before the send had to skip it
+            ack = acked_by(cycle - 2)
+            next_seq = bench.rules["A"].new_count % 1024
+            if ack is not None and (flit.seq - ack) % 1024 >= (next_seq - ack) % 1024:
+                stale.append((cycle, flit.seq, ack))
+        seen.add(key)
+
+    bench.watch["A"].taken_hooks.append(on_taken)
+    bench.watch["A"].sent_hooks.append(on_sent)
+    saturate(bench, 1500, vcs=[0])
+    await bench.wait_until(lambda: bench.a.sender.taken_total >= bench.a.sender.limit, 4000, "stream taken")
+    await bench.write(a, REG_REPLAY_TIMEOUT, 1024)
+    await wait_quiet(bench)
+    bench.final_checks()
+    # A skip re-reads the buffer, so it shows as a run that stops and one
+    # further on that starts a cycle or two later
+    runs = runs_of(replayed_seqs(bench, 0))
+    skips = sum(1 for first, second in zip(runs, runs[1:])
+                if second[0][0] - first[-1][0] <= 3 and 1 < (second[0][1] - first[-1][1]) % 1024 < 512)
+    timers = await bench.read(a, REG_CNT_REPLAY_TIMER)
+    print("MEASURE REPLAY_TIMEOUT 10 at L=16: %d timer expiries, %d runs, %d skips within runs, %d stale replays"
+          % (timers, len(runs), skips, len(stale)))
+    if stale:
+        raise CheckError("replayed flits already acknowledged two cycles before their send (cycle, seq, ack): %s"
+                         % stale[:6])
+    if timers < 10 or not skips:
+        raise CheckError("bench: %d timer expiries and %d skips, the case did not happen" % (timers, skips))
+    await exact_counters(bench)
