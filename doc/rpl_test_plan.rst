@@ -119,7 +119,11 @@ time are measured in the tests and printed as ``MEASURE`` lines.
        falls first. Both ACK flits of a single DATA flit (the idle
        sender's and the receiver's) move by exactly the change of
        ``ACK_DELAY`` from 1 to 255, and 0 sends no later than 1. A
-       ``REPLAY_TIMEOUT`` of 0 replays exactly as 1 does.
+       ``REPLAY_TIMEOUT`` of 0 replays exactly as 1 does. A ``REFRESH``
+       carried by a DATA flit outside the window or by a type-0 flit is
+       dropped with it, and one carried by an ACK flit with a bad ``ACK``
+       value or by a duplicate is answered. ``STATUS`` bit 2 in INIT and
+       bit 4 while a run waits for the LPM.
    * - ``test_rpl_quiesce``
      - Bursts both ways under random ``ll_quiesce_req`` windows and L1
        episodes, with and without faults, on all four builds. A monitor

@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from rpl_directed import expect, inject, make_bench, wait_quiet
-from rpl_flit import SEQ_MOD, T_ACK, T_DATA, T_INIT, build_ack
+from rpl_flit import SEQ_MOD, T_ACK, T_DATA, T_INIT, build_ack, build_data, seal
 from rpl_model import (
     ID_VALUE,
     REG_CAP,
@@ -343,3 +343,98 @@ async def replay_timeout_zero(dut):
         raise CheckError("REPLAY_TIMEOUT 0 sends at %s, 1 at %s" % (sends[0][:12], sends[1][:12]))
     if sends[2] == sends[1] or len(sends[1]) < 10:
         raise CheckError("bench: REPLAY_TIMEOUT 1 and 2 gave sends at %s and %s" % (sends[1][:12], sends[2][:12]))
+
+
+@cocotb.test()
+async def protocol_error_fields(dut):
+    """A REFRESH on a DATA flit outside the window or on type 0 is dropped with the flit; on an ACK flit with a bad ACK value, or on a duplicate, it is answered."""
+    bench = await make_bench(dut, variant=9)
+    a, b = bench.a, bench.b
+    for port in bench.ports:
+        port.sender.set_rate(0.6, limit=20)
+        port.receiver.set_all("always")
+    await bench.wait_until(lambda: all(port.sender.taken_total >= 20 for port in bench.ports), 200, "traffic")
+    await wait_quiet(bench)
+    await bench.idle(settle_time(bench))
+    acked = bench.rules["A"].new_count % SEQ_MOD
+    b_next = bench.rules["B"].new_count % SEQ_MOD
+    repeated = bench.rules["A"].credit_sent.get(0, 0)
+    await bench.write(b, REG_CNT_PROTO, 0)
+
+    # A protocol error in a DATA flit discards it whole; the common fields
+    # of an ACK flit are always taken, and only its bad ACK value ignored
+    cases = (
+        ("DATA outside the window", build_data(acked + 300, b_next, 0, 0, 5, credit=(0, repeated), refresh=1), True,
+         False),
+        ("type 0", seal(1 << 53), True, False),
+        ("ACK flit with an ACK beyond the next number", build_ack(acked, b_next + 5, credit=(0, repeated), refresh=1),
+         True, True),
+        ("duplicate DATA", build_data(acked - 1, b_next, 0, 0, 5, credit=(0, repeated), refresh=1), False, True),
+    )
+    protocol_errors = 0
+    outcomes = []
+    for name, raw, error, answered in cases:
+        since = bench.cycle
+        inject(bench, b, raw, protocol_error=error)
+        protocol_errors += error
+        await bench.wait_until(lambda: b.rx_channel.empty(), 50, "%s at B" % name)
+        await bench.idle(settle_time(bench))
+        returned = {flit.credit[0] for cycle, flit in bench.watch["B"].sent if cycle >= since and flit.credit}
+        wanted = set(range(bench.num_vc)) if answered else set()
+        if returned != wanted:
+            raise CheckError("B returned VCs %s after a REFRESH on a %s, expected %s"
+                             % (sorted(returned), name, sorted(wanted)))
+        await expect(bench, b, REG_CNT_PROTO, protocol_errors, "CNT_PROTO after the %s" % name)
+        outcomes.append("%s %s" % (name, "answered" if answered else "dropped"))
+    bench.final_checks()
+    print("MEASURE REFRESH carried by flits with protocol errors: %s" % ", ".join(outcomes))
+
+
+@cocotb.test()
+async def status_bits(dut):
+    """STATUS bit 2 (peer INIT seen) in INIT, and bit 4 (replay run under way) while a run waits for the LPM."""
+    bench = await make_bench(dut, variant=10, up=False)
+    a, b = bench.a, bench.b
+    for port in bench.ports:
+        await bench.program(port)
+    await expect(bench, a, REG_STATUS, 0, "STATUS in DISABLED")
+    bench.link.busy = True
+    bench.channel_ab.blocked = True
+    await bench.enable(a)
+    await bench.idle(100)
+    await expect(bench, a, REG_STATUS, lambda value: value & 0x1F == 1, "STATUS in INIT with the peer disabled")
+    await bench.enable(b)
+    await bench.wait_until(lambda: a.model.seen, 300, "B's INIT at A")
+    await bench.idle(4)
+    await expect(bench, a, REG_STATUS, lambda value: value & 0x1F == 0x5, "STATUS in INIT with B's INIT seen")
+    bench.channel_ab.blocked = False
+    bench.link.busy = False
+    await bench.wait_running(4 * bench.init_bound())
+    await wait_quiet(bench)
+    await expect(bench, a, REG_STATUS, lambda value: not value >> 4 & 1, "STATUS bit 4 with no run")
+
+    # B's acknowledgements lost, so the replay timer starts a run, whose
+    # second flit the LPM then holds off
+    await bench.write(a, REG_REPLAY_TIMEOUT, 100)
+    bench.channel_ba.lose_filter = lambda flit: True
+    a.sender.set_rate(1.0, limit=3, vcs=[0])
+    held = {}
+
+    def hold_second(cycle, flit):
+        if flit.kind == T_DATA and flit.seq == bench.rules["A"].acked and bench.rules["A"].replays and not held:
+            held["cycle"] = cycle
+            bench.channel_ab.blocked = True
+
+    bench.watch["A"].sent_hooks.append(hold_second)
+    await bench.wait_until(lambda: held, 400, "a replay run at A")
+    bench.link.busy = True
+    await bench.idle(4)
+    await expect(bench, a, REG_STATUS, lambda value: value >> 4 & 1, "STATUS bit 4 in a held run")
+    bench.watch["A"].sent_hooks.remove(hold_second)
+    bench.channel_ba.lose_filter = None
+    bench.channel_ab.blocked = False
+    bench.link.busy = False
+    await bench.write(a, REG_REPLAY_TIMEOUT, 1024)
+    await wait_quiet(bench)
+    await expect(bench, a, REG_STATUS, lambda value: value & 0x1B == 2, "STATUS when quiet")
+    bench.final_checks()
