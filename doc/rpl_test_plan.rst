@@ -123,7 +123,9 @@ time are measured in the tests and printed as ``MEASURE`` lines.
        carried by a DATA flit outside the window or by a type-0 flit is
        dropped with it, and one carried by an ACK flit with a bad ``ACK``
        value or by a duplicate is answered. ``STATUS`` bit 2 in INIT and
-       bit 4 while a run waits for the LPM.
+       bit 4 while a run waits for the LPM. Flits at a DISABLED layer, and
+       ACK and DATA flits in INIT before any peer INIT, dropped without a
+       count and without writing the receive buffer.
    * - ``test_rpl_quiesce``
      - Bursts both ways under random ``ll_quiesce_req`` windows and L1
        episodes, with and without faults, on all four builds. A monitor

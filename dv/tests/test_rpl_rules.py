@@ -7,7 +7,10 @@ from rpl_directed import expect, inject, make_bench, wait_quiet
 from rpl_flit import SEQ_MOD, T_ACK, T_DATA, T_INIT, build_ack, build_data, seal
 from rpl_model import (
     ID_VALUE,
+    INIT,
     REG_CAP,
+    REG_CNT_CRC,
+    REG_CNT_DUP,
     REG_CNT_FLUSH,
     REG_CNT_PROTO,
     REG_CREDIT0,
@@ -438,3 +441,45 @@ async def status_bits(dut):
     await wait_quiet(bench)
     await expect(bench, a, REG_STATUS, lambda value: value & 0x1B == 2, "STATUS when quiet")
     bench.final_checks()
+
+
+@cocotb.test()
+async def init_discards(dut):
+    """Flits at a DISABLED layer, and ACK and DATA flits at one in INIT before any peer INIT, are dropped without a count."""
+    bench = await make_bench(dut, variant=11, up=False)
+    a, b = bench.a, bench.b
+    for port in bench.ports:
+        await bench.program(port)
+    bad = build_data(0, 0, 0, 0, 7)
+    flits = (("corrupt", bad ^ 1 << 100), ("DATA", bad), ("ACK", build_ack(3, 0, credit=(0, 1), refresh=1)),
+             ("type 0", seal(0)))
+    for name, raw in flits:
+        inject(bench, a, raw)
+        await bench.wait_until(lambda: a.rx_channel.empty(), 50, "%s at DISABLED A" % name)
+    await bench.idle(4)
+    await bench.enable(a)
+    await bench.idle(8)
+    for name, raw in flits[1:3]:
+        inject(bench, a, raw)
+        await bench.wait_until(lambda: a.rx_channel.empty(), 50, "%s at A in INIT" % name)
+    await bench.idle(100)
+    if a.state != INIT or a.tl_up:
+        raise CheckError("port A left INIT on flits before any peer INIT")
+    kinds = {flit.kind for _, flit in bench.watch["A"].sent}
+    if kinds - {T_INIT}:
+        raise CheckError("port A sent flits of type %s before any peer INIT" % sorted(kinds))
+    for address, name in ((REG_CNT_CRC, "CNT_CRC"), (REG_CNT_PROTO, "CNT_PROTO"), (REG_CNT_DUP, "CNT_DUP")):
+        await expect(bench, a, address, 0, name)
+
+    # the DATA flit wrote nothing, so B's first payload on VC 0 takes the
+    # same slot without a protocol error
+    await bench.enable(b)
+    await bench.wait_running(4 * bench.init_bound())
+    for port in bench.ports:
+        port.sender.set_rate(0.6, limit=30)
+        port.receiver.set_all("always")
+    await bench.cycles(150)
+    await wait_quiet(bench)
+    bench.final_checks()
+    await expect(bench, a, REG_CNT_PROTO, 0, "CNT_PROTO after traffic")
+    await expect(bench, a, REG_CNT_DUP, 0, "CNT_DUP after traffic")
