@@ -125,7 +125,9 @@ time are measured in the tests and printed as ``MEASURE`` lines.
        value or by a duplicate is answered. ``STATUS`` bit 2 in INIT and
        bit 4 while a run waits for the LPM. Flits at a DISABLED layer, and
        ACK and DATA flits in INIT before any peer INIT, dropped without a
-       count and without writing the receive buffer.
+       count and without writing the receive buffer. With ``ll_link_up``
+       low, the replay, NAK and refresh timers stop for 1,000 cycles while
+       each has a cause, and an owed ACK flit is still presented on time.
    * - ``test_rpl_quiesce``
      - Bursts both ways under random ``ll_quiesce_req`` windows and L1
        episodes, with and without faults, on all four builds. A monitor

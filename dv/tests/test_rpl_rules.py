@@ -8,16 +8,22 @@ from rpl_flit import SEQ_MOD, T_ACK, T_DATA, T_INIT, build_ack, build_data, seal
 from rpl_model import (
     ID_VALUE,
     INIT,
+    REG_ACK_DELAY,
     REG_CAP,
     REG_CNT_CRC,
     REG_CNT_DUP,
     REG_CNT_FLUSH,
+    REG_CNT_NAK_TIMEOUT,
     REG_CNT_PROTO,
+    REG_CNT_REFRESH,
+    REG_CNT_REPLAY,
+    REG_CNT_REPLAY_TIMER,
     REG_CREDIT0,
-    REG_ACK_DELAY,
     REG_ID,
     REG_INIT_INTERVAL,
     REG_IRQ_ENABLE,
+    REG_NAK_TIMEOUT,
+    REG_REFRESH_TIMEOUT,
     REG_REPLAY_TIMEOUT,
     REG_RETRY_LIMIT,
     REG_STATUS,
@@ -483,3 +489,63 @@ async def init_discards(dut):
     bench.final_checks()
     await expect(bench, a, REG_CNT_PROTO, 0, "CNT_PROTO after traffic")
     await expect(bench, a, REG_CNT_DUP, 0, "CNT_DUP after traffic")
+
+
+@cocotb.test()
+async def timers_with_link_down(dut):
+    """With ll_link_up low the replay, NAK and refresh timers stop, while an owed ACK still goes out on time."""
+    bench = await make_bench(dut, variant=12)
+    a, b = bench.a, bench.b
+    for port in bench.ports:
+        port.receiver.set_all("always")
+    await bench.write(a, REG_REPLAY_TIMEOUT, 100)
+    await bench.write(a, REG_REFRESH_TIMEOUT, 150)
+    await bench.write(b, REG_NAK_TIMEOUT, 80)
+    for port in bench.ports:
+        for address in (REG_CNT_REPLAY, REG_CNT_REPLAY_TIMER, REG_CNT_NAK_TIMEOUT, REG_CNT_REFRESH):
+            await bench.write(port, address, 0)
+
+    # a gap at B, whose NAK, acknowledgements and credit returns are lost
+    target = (bench.rules["A"].new_count + 3) % SEQ_MOD
+    bench.channel_ab.lose_filter = lambda flit: flit.kind == T_DATA and flit.seq == target
+    bench.channel_ba.lose_filter = lambda flit: True
+    since = bench.cycle
+    a.sender.set_rate(1.0, limit=a.sender.taken_total + 8, vcs=[0])
+    await bench.wait_until(lambda: bench.watch["B"].naks_sent(since), 100, "NAK from B")
+    bench.link.busy = True
+    bench.link.down()
+    down_at = bench.cycle
+    await bench.idle(1000)
+    for port, address, name in ((a, REG_CNT_REPLAY_TIMER, "CNT_REPLAY_TIMER"), (a, REG_CNT_REFRESH, "CNT_REFRESH"),
+                                (b, REG_CNT_NAK_TIMEOUT, "CNT_NAK_TIMEOUT"), (a, REG_CNT_REPLAY, "CNT_REPLAY")):
+        await expect(bench, port, address, 0, "%s after 1,000 cycles with the link down" % name)
+    bench.channel_ab.lose_filter = bench.channel_ba.lose_filter = None
+    bench.link.restore()
+    bench.link.busy = False
+    await wait_quiet(bench)
+    await expect(bench, a, REG_CNT_REPLAY, lambda value: value >= 1, "CNT_REPLAY after the link's return")
+
+    # B owes an ACK for a DATA flit and the link falls before it is due
+    for port in bench.ports:
+        await bench.write(port, REG_ACK_DELAY, 30)
+    await wait_quiet(bench)
+    await bench.idle(settle_time(bench) + 60)
+    arrivals = []
+    bench.watch["B"].taken_hooks.append(lambda cycle, flit: arrivals.append(cycle) if flit.kind == T_DATA else None)
+    a.sender.set_rate(1.0, limit=a.sender.taken_total + 1, vcs=[0])
+    await bench.wait_until(lambda: arrivals, 60, "DATA flit at B")
+    bench.link.busy = True
+    bench.link.down()
+    await bench.wait_until(lambda: int(b.h["m_flit_valid"].value), 60, "ACK flit on m_flit at B with the link down")
+    presented = bench.cycle - arrivals[0]
+    await bench.idle(20)
+    bench.link.restore()
+    bench.link.busy = False
+    await wait_quiet(bench)
+    bench.final_checks()
+    print("MEASURE link down: no timer expiry in 1,000 cycles; owed ACK flit presented %d cycles after its DATA "
+          "at ACK_DELAY 30" % presented)
+    # the answer comes ACK_DELAY + 3 cycles after the DATA with the link up
+    if not 30 <= presented <= 30 + 4:
+        raise CheckError("owed ACK flit presented %d cycles after its DATA with the link down, ACK_DELAY 30"
+                         % presented)
