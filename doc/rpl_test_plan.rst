@@ -102,7 +102,10 @@ time are measured in the tests and printed as ``MEASURE`` lines.
        which are all lost and reported. A disable in INIT with an INIT
        held, which reports nothing. ``ll_quiesce_req`` with both ends
        DISABLED, then with one in INIT. Disables and one-sided resets
-       under saturated traffic with faults, counted in ``CNT_FLUSH``.
+       under saturated traffic with faults, counted in ``CNT_FLUSH``. A
+       port reset that comes back with ``INIT_INTERVAL`` 1, whose INITs
+       without ``SEEN`` reach the peer in consecutive cycles and flush it
+       once.
        ``s_tx_ready``, ``tx_credit`` and ``m_rx_valid`` are low whenever
        ``tl_up`` is.
    * - ``test_rpl_rules``

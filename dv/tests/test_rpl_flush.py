@@ -274,3 +274,34 @@ async def flush_storm(dut):
     lost = [port.scoreboard.lost_total for port in bench.ports]
     print("MEASURE flush storm: %s; CNT_FLUSH %s, payloads lost to flushes %s, %d cycles checked with tl_up low"
           % (", ".join(kinds), expected, lost, sum(guard.cycles for guard in guards)))
+
+
+@cocotb.test()
+async def inits_back_to_back(dut):
+    """A port reset under traffic comes back with INIT_INTERVAL 1: its peer flushes once, however many INITs without SEEN follow in the next cycles."""
+    bench = await make_bench(dut, variant=6)
+    a, b = bench.a, bench.b
+    for port in bench.ports:
+        port.sender.set_rate(0.7)
+        port.receiver.randomize()
+    await bench.cycles(bench.rng.randint(200, 400))
+    b.settings.init_interval = 1
+    runs = []
+
+    def unseen_inits(cycle, flit):
+        if flit.kind == T_INIT and not flit.seen:
+            if runs and runs[-1][1] == cycle - 1:
+                runs[-1][1] = cycle
+            else:
+                runs.append([cycle, cycle])
+
+    bench.watch["A"].taken_hooks.append(unseen_inits)
+    await bench.reset_port(b, bench.rng.randint(2, 6), bench.rng.randint(0, 20))
+    await bench.wait_running(4 * bench.init_bound() + 400)
+    await resume(bench)
+    bench.final_checks()
+    longest = max((last - first + 1 for first, last in runs), default=0)
+    if longest < 2:
+        raise CheckError("bench: no two INITs without SEEN reached A in consecutive cycles: %s" % runs)
+    await flush_counts(bench, (1, 0))
+    print("MEASURE INITs without SEEN at A after B's reset: runs %s, one flush" % runs)
