@@ -22,7 +22,9 @@ class Watch:
         self.bench = bench
         self.port = port
         if not hasattr(bench, "injected"):
-            bench.injected = set()
+            # Made-up flits by id. The dict keeps each one alive, so that
+            # no flit of the layers can take its id once it is freed.
+            bench.injected = {}
         self.sent = []
         self.taken = []
         self.sent_hooks = []
@@ -271,7 +273,7 @@ def inject(bench, port, raw, protocol_error=False):
     if channel.in_flight:
         arrival = max(arrival, channel.in_flight[-1][0] + 1)
     channel.in_flight.append((arrival, flit))
-    bench.injected.add(id(flit))
+    bench.injected[id(flit)] = flit
     if protocol_error:
         protocol_error_flits(bench, port).add(id(flit))
     return flit

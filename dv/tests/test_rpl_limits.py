@@ -37,7 +37,7 @@ def flood(bench, port, flit, count, drops=False):
     channel = port.rx_channel
     original = channel.present
     left = {"flits": count}
-    bench.injected.add(id(flit))
+    bench.injected[id(flit)] = flit
 
     def present(cycle):
         presented, drop = original(cycle)
