@@ -78,6 +78,9 @@ time are measured in the tests and printed as ``MEASURE`` lines.
        ``REPLAY_TIMEOUT`` of 10 under saturated traffic, where
        acknowledgements keep passing runs and no flit is replayed that an
        acknowledgement taken two cycles before its send had covered.
+       Made-up NAKs over the oldest flit, past the next number, stale and
+       of unused numbers, of which only the part within the
+       unacknowledged flits is replayed.
    * - ``test_rpl_counters``
      - Every counter and interrupt bit provoked and checked, protocol errors
        of every kind, the credit split error, and a reset of one port in

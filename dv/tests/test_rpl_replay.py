@@ -4,8 +4,8 @@ import cocotb
 
 from rpl_channel import CORRUPT, LOSE
 from rpl_bench import Bench
-from rpl_directed import expect, make_bench, replayed_seqs, runs_of, wait_quiet, watch_both
-from rpl_flit import T_ACK, T_DATA
+from rpl_directed import expect, inject, make_bench, replayed_seqs, runs_of, wait_quiet, watch_both
+from rpl_flit import SEQ_MOD, T_ACK, T_DATA, build_ack
 from rpl_model import (
     REG_ACK_DELAY,
     REG_CNT_CRC,
@@ -473,3 +473,49 @@ async def ack_passes_run(dut):
     if timers < 10 or not skips:
         raise CheckError("bench: %d timer expiries and %d skips, the case did not happen" % (timers, skips))
     await exact_counters(bench)
+
+
+@cocotb.test()
+async def nak_clipped(dut):
+    """Made-up NAKs at A: only their part between the oldest unacknowledged flit and the next number is replayed."""
+    bench = await make_bench(dut, variant=26)
+    a, b = bench.a, bench.b
+    for port in bench.ports:
+        port.receiver.set_all("always")
+    await wait_quiet(bench)
+    for port in bench.ports:
+        for address in (REG_CNT_NAK_RX, REG_CNT_REPLAY, REG_CNT_REPLAY_TIMER, REG_CNT_DUP):
+            await bench.write(port, address, 0)
+    # B's own flits to A are lost, so A keeps six flits unacknowledged
+    bench.channel_ba.lose_filter = lambda flit: id(flit) not in bench.injected
+    oldest = bench.rules["A"].new_count % SEQ_MOD
+    saturate(bench, 6, vcs=[0])
+    await bench.wait_until(lambda: a.sender.taken_total >= a.sender.limit, 50, "burst taken")
+    await bench.idle(3 * bench.latency)
+    b_next = bench.rules["B"].new_count % SEQ_MOD
+    cases = (("over the oldest", (oldest - 2, 4), [oldest, oldest + 1]),
+             ("past the next number", (oldest + 4, 10), [oldest + 4, oldest + 5]),
+             ("stale", (oldest - 10, 5), []),
+             ("unused", (oldest + 6, 2), []))
+    for name, nak, wanted in cases:
+        since = bench.cycle
+        inject(bench, a, build_ack(b_next, oldest, nak=nak))
+        await bench.wait_until(lambda: a.rx_channel.empty(), 50, "NAK at A")
+        await bench.idle(2 * bench.latency)
+        replayed = [seq for cycle, seq in replayed_seqs(bench, since)]
+        if replayed != [seq % SEQ_MOD for seq in wanted]:
+            raise CheckError("NAK %d+%d (%s) with %d to %d unacknowledged replayed %s"
+                             % (nak + (name, oldest, oldest + 5, replayed)))
+
+    # B owes nothing, so the replay timer finds the lost acknowledgements
+    bench.channel_ba.lose_filter = None
+    await bench.write(a, REG_REPLAY_TIMEOUT, 100)
+    await wait_quiet(bench)
+    bench.final_checks()
+    await expect(bench, a, REG_CNT_NAK_RX, len(cases), "CNT_NAK_RX")
+    await expect(bench, a, REG_CNT_REPLAY_TIMER, 1, "CNT_REPLAY_TIMER")
+    await expect(bench, a, REG_CNT_REPLAY, 3, "CNT_REPLAY")
+    await expect(bench, b, REG_CNT_DUP, 4 + 6, "CNT_DUP")
+    print("MEASURE made-up NAKs at A with %d to %d unacknowledged: %s"
+          % (oldest, (oldest + 5) % SEQ_MOD,
+             ", ".join("%s %d+%d" % (name, nak[0] % SEQ_MOD, nak[1]) for name, nak, _ in cases)))
