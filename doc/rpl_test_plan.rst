@@ -134,6 +134,11 @@ time are measured in the tests and printed as ``MEASURE`` lines.
        count and without writing the receive buffer. With ``ll_link_up``
        low, the replay, NAK and refresh timers stop for 1,000 cycles while
        each has a cause, and an owed ACK flit is still presented on time.
+       Under random traffic, every DATA and ACK header carries a credit
+       return for a real VC, whose count is that VC's delivered count when
+       the header was loaded, and every VC goes out in every
+       2 × ``NUM_VC`` headers. An idle sender sends one ACK flit after a
+       burst, and the next only after another DATA flit.
    * - ``test_rpl_quiesce``
      - Bursts both ways under random ``ll_quiesce_req`` windows and L1
        episodes, with and without faults, on all four builds. A monitor

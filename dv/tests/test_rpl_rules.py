@@ -27,6 +27,7 @@ from rpl_model import (
     REG_REPLAY_TIMEOUT,
     REG_RETRY_LIMIT,
     REG_STATUS,
+    RUNNING,
 )
 from rpl_traffic import CheckError
 
@@ -549,3 +550,110 @@ async def timers_with_link_down(dut):
     if not 30 <= presented <= 30 + 4:
         raise CheckError("owed ACK flit presented %d cycles after its DATA with the link down, ACK_DELAY 30"
                          % presented)
+
+
+class CreditReturnWatch:
+    """Every DATA and ACK header of one port carries a credit return for a real VC, whose count is that VC's
+    delivered count when the header was loaded, and every VC goes out in every 2 x NUM_VC headers."""
+
+    def __init__(self, bench, port):
+        self.bench = bench
+        self.port = port
+        self.running = False
+        self.headers = 0
+        port.listeners.append(self.on_presented)
+        bench.watch[port.name].sent_hooks.append(self.on_sent)
+        bench.hooks.append(self.on_cycle)
+        self.restart()
+
+    def restart(self):
+        self.delivered = [0] * 4
+        self.history = [[(0, 0)] for _ in range(4)]
+        self.turns = []
+
+    def on_cycle(self, cycle):
+        running = self.port.model.state == RUNNING
+        if running and not self.running:
+            self.restart()
+        self.running = running
+
+    def on_presented(self, cycle, vc, data, transfer):
+        if transfer and self.running:
+            self.delivered[vc] += 1
+            self.history[vc].append((cycle, self.delivered[vc]))
+
+    def count_at(self, vc, cycle):
+        value = 0
+        for when, count in self.history[vc]:
+            if when > cycle:
+                break
+            value = count
+        return value
+
+    def on_sent(self, cycle, flit):
+        if not self.running or flit.kind not in (T_DATA, T_ACK):
+            return
+        name = self.port.name
+        if flit.credit is None:
+            self.bench.fail("port %s: %s without a credit return" % (name, flit))
+            return
+        vc, count = flit.credit
+        if vc >= self.bench.num_vc:
+            self.bench.fail("port %s: credit return for VC %d" % (name, vc))
+            return
+        # loaded the cycle before the LPM took it, with the deliveries up to
+        # the cycle before that
+        low = self.count_at(vc, cycle - 2) % CREDIT_MOD
+        high = self.delivered[vc] % CREDIT_MOD
+        if (count - low) % CREDIT_MOD > (high - low) % CREDIT_MOD:
+            self.bench.fail("port %s: credit return VC %d count %d, delivered %d two cycles before and %d now"
+                            % (name, vc, count, low, high))
+        self.headers += 1
+        self.turns.append(vc)
+        window = self.turns[-2 * self.bench.num_vc:]
+        if len(self.turns) >= 2 * self.bench.num_vc and set(window) != set(range(self.bench.num_vc)):
+            self.bench.fail("port %s: credit returns for VCs %s in %d headers" % (name, window, len(window)))
+
+
+@cocotb.test()
+async def credit_returns(dut):
+    """Random two-way traffic with random readys: every header's credit return is current and takes its turn."""
+    bench = await make_bench(dut, variant=13)
+    watches = [CreditReturnWatch(bench, port) for port in bench.ports]
+    for phase in range(4):
+        for port in bench.ports:
+            port.sender.set_rate(bench.rng.choice((0.2, 0.6, 1.0)))
+            port.receiver.randomize()
+        await bench.cycles(600)
+    await wait_quiet(bench)
+    bench.final_checks()
+    print("MEASURE credit returns: %s headers checked" % [watch.headers for watch in watches])
+    if min(watch.headers for watch in watches) < 300:
+        raise CheckError("bench: only %s headers sent" % [watch.headers for watch in watches])
+
+
+@cocotb.test()
+async def idle_sender_ack(dut):
+    """With every flit from B lost, A sends one ACK flit after a burst, and the next only after another DATA flit."""
+    bench = await make_bench(dut, variant=14)
+    a = bench.a
+    for port in bench.ports:
+        port.receiver.set_all("always")
+    await bench.write(a, REG_REPLAY_TIMEOUT, 600)
+    since = bench.cycle
+    bench.channel_ba.lose_filter = lambda flit: True
+    a.sender.set_rate(1.0, limit=a.sender.taken_total + 3, vcs=[0])
+    await bench.wait_until(lambda: bench.rules["A"].replays, 900, "the replay timer's run")
+    await bench.idle(100)
+    bench.channel_ba.lose_filter = None
+    await bench.write(a, REG_REPLAY_TIMEOUT, 1024)
+    await wait_quiet(bench)
+    bench.final_checks()
+    sent = [(cycle, flit.kind) for cycle, flit in bench.watch["A"].sent if cycle >= since]
+    data = [cycle for cycle, kind in sent if kind == T_DATA]
+    gaps = []
+    for first, second in zip(data, data[1:] + [bench.cycle]):
+        gaps.append(sum(1 for cycle, kind in sent if kind == T_ACK and first < cycle < second))
+    print("MEASURE idle-sender ACK flits between A's DATA flits: %s" % gaps)
+    if any(gap > 1 for gap in gaps) or gaps[:3] != [0, 0, 1] or gaps[-1] != 1:
+        raise CheckError("ACK flits from A between its DATA flits %s (DATA at %s)" % (gaps, data))
