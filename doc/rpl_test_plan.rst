@@ -53,12 +53,14 @@ time are measured in the tests and printed as ``MEASURE`` lines.
        around the L1 commit point. Runs on all four builds.
    * - ``test_rpl_perf``
      - Throughput, both latencies, single corrupt and dropped flits at five
-       positions, and the lost tail, each against its bound.
+       positions, and the lost tail, each against its bound. Runs on the
+       shipped build and the one-VC and four-VC builds, whose depths meet
+       the throughput bound's condition at *L* = 16.
    * - ``test_rpl_init``
      - Both start orders, INIT intervals below the latency, lost INITs, a
        reset of each port under traffic with the link lost, disable and
        enable, the retry limit, and an APB access in the first cycle after
-       each reset.
+       each reset. Runs on all four builds.
    * - ``test_rpl_switch``, ``test_rpl_review_pairs``
      - Receive VC switching with consumers ready once every 1, 2 or 3
        cycles at every phase, and beside a stalled VC, against the bound of
