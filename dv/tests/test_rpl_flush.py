@@ -1,4 +1,4 @@
-"""Flushes of Olivares-RPL on the pair bench: a flit held on m_flit, a payload held on m_rx, a disable in INIT, quiesce outside RUNNING, and flushes under faulty traffic."""
+"""Flushes and quiesce outside RUNNING of Olivares-RPL on the pair bench."""
 
 import cocotb
 
@@ -103,7 +103,7 @@ async def flit_held_on_disable(dut):
 
 @cocotb.test()
 async def payload_held_on_disable(dut):
-    """ENABLE cleared at B with payloads waiting for a stalled consumer: m_rx_valid falls and every one is lost and reported."""
+    """ENABLE cleared at B with payloads held for a stalled consumer: m_rx_valid falls, all are lost and reported."""
     bench = await make_bench(dut, variant=2)
     a, b = bench.a, bench.b
     guard = OutsideRunning(bench, b)
@@ -278,7 +278,7 @@ async def flush_storm(dut):
 
 @cocotb.test()
 async def inits_back_to_back(dut):
-    """A port reset under traffic comes back with INIT_INTERVAL 1: its peer flushes once, however many INITs without SEEN follow in the next cycles."""
+    """A port reset under traffic comes back with INIT_INTERVAL 1: the peer flushes once for its INITs in a row."""
     bench = await make_bench(dut, variant=6)
     a, b = bench.a, bench.b
     for port in bench.ports:

@@ -1,4 +1,4 @@
-"""Register limits of Olivares-RPL on the pair bench: saturating counters, split errors, regions, retry limits and the receive window's edges."""
+"""Register limits and the receive window's edges of Olivares-RPL on the pair bench."""
 
 import cocotb
 
@@ -313,7 +313,8 @@ async def retry_limit_edges(dut, limit):
 
 @cocotb.test()
 async def window_edges(dut):
-    """DATA 1,023 and 512 after the acknowledgement are duplicates, 511 and 256 after are protocol errors, and an ACK flit 300 ahead opens no gap."""
+    """DATA 1,023 and 512 after the acknowledgement are duplicates, 511 and 256 after are protocol errors,
+    and an ACK flit whose SEQ is 300 ahead opens no gap."""
     bench = await make_bench(dut, variant=6)
     a, b = bench.a, bench.b
     for port in bench.ports:

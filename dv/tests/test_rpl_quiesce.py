@@ -70,7 +70,7 @@ class IdleMonitor:
         for vc in range(self.bench.num_vc):
             out = (sender.taken_per_vc[vc] - self.taken_base[vc] - self.freed[vc]) % CREDIT_MOD
             if out:
-                reasons.append(("credits out", "%d credits of VC %d out (used %d, freed %d)" % (out, vc, sender.taken_per_vc[vc] - self.taken_base[vc], self.freed[vc])))
+                reasons.append(("credits out", "%d credits of VC %d out" % (out, vc)))
         if self.written != self.delivered:
             reasons.append(("receive buffer", "%d payloads in the receive buffer" % (self.written - self.delivered)))
         for vc in range(self.bench.num_vc):
@@ -120,7 +120,7 @@ async def request_windows(bench, count, lengths):
 @cocotb.test()
 @cocotb.parametrize(faults=[False, True])
 async def ack_only_when_idle(dut, faults):
-    """Bursts of traffic both ways under random request windows and L1 episodes: the acknowledgement never rises while a port is busy."""
+    """Bursts both ways under random request windows and L1 episodes: no acknowledgement while a port is busy."""
     bench = await make_bench(dut, variant=1 + faults)
     monitors = [IdleMonitor(bench, port) for port in bench.ports]
     if faults:

@@ -369,7 +369,7 @@ async def lost_credit_refresh(dut):
 
 @cocotb.test()
 async def link_down_in_run(dut):
-    """The link falls in the middle of a replay run: on its return every unacknowledged flit is replayed, from the oldest."""
+    """The link falls in a replay run: on its return every unacknowledged flit is replayed from the oldest."""
     bench = Bench(dut, variant=24, latency=16)
     watch_both(bench)
     await bench.start()
@@ -417,7 +417,8 @@ async def link_down_in_run(dut):
 
 @cocotb.test()
 async def ack_passes_run(dut):
-    """REPLAY_TIMEOUT below the gap between ACK flits under saturated traffic: acknowledgements keep passing runs, which skip what they acknowledge."""
+    """REPLAY_TIMEOUT below the gap between ACK flits under saturated traffic: runs skip what arriving
+    acknowledgements cover."""
     bench = await make_bench(dut, variant=25, latency=16, settings=whole_split_of(dut))
     a = bench.a
     await bench.write(a, REG_REPLAY_TIMEOUT, 10)

@@ -1,4 +1,4 @@
-"""Port rules of Olivares-RPL on the pair bench: s_tx_ready, the INIT cadence and kept cause, REFRESH, the register map and timer values."""
+"""Port rules, register map and timer values of Olivares-RPL on the pair bench."""
 
 import cocotb
 from cocotb.triggers import RisingEdge
@@ -85,7 +85,7 @@ async def ready_without_valid(dut):
 
 @cocotb.test()
 async def init_cadence(dut):
-    """INITs at exactly INIT_INTERVAL apart at several values, a new value taking effect at once, and an INIT presented with the link down."""
+    """INITs exactly INIT_INTERVAL apart, a shorter value taking effect at once, and an INIT with the link down."""
     bench = await make_bench(dut, variant=2, up=False)
     a, b = bench.a, bench.b
     for port in bench.ports:
@@ -148,7 +148,8 @@ async def init_cadence(dut):
 
 @cocotb.test()
 async def refresh_answer(dut):
-    """A REFRESH received at an idle layer, beside a credit return that repeats the count: every VC's count goes out within 2 x NUM_VC headers, then silence."""
+    """A REFRESH at an idle layer, beside a repeated credit return: every VC's count goes out within
+    2 x NUM_VC headers, then silence."""
     bench = await make_bench(dut, variant=3)
     a, b = bench.a, bench.b
     for port in bench.ports:
@@ -201,7 +202,7 @@ async def access(bench, port, address, value=None, error=False):
 
 @cocotb.test()
 async def register_map(dut):
-    """Every word of the 12-bit space: pslverr exactly off the map, writes to read-only registers ignored, bits 1:0 ignored."""
+    """Every word of the 12-bit space: pslverr exactly off the map, read-only writes and bits 1:0 ignored."""
     bench = await make_bench(dut, variant=4, up=False)
     a = bench.a
     errors = 0
@@ -235,7 +236,7 @@ async def register_map(dut):
 @cocotb.test()
 @cocotb.parametrize(link=["stays_up", "falls"])
 async def kept_cause(dut, link):
-    """B's INIT with SEEN reaches A while A's own INIT is held on m_flit: A goes RUNNING once it is taken, unless the link falls first."""
+    """B's INIT with SEEN reaches A while A's own INIT is held: A goes RUNNING once it goes, unless the link falls."""
     bench = await make_bench(dut, variant=5 + (link == "falls"), up=False)
     a, b = bench.a, bench.b
     a.settings.init_interval = 4
@@ -286,7 +287,7 @@ async def kept_cause(dut, link):
 
 @cocotb.test()
 async def ack_delay_steps(dut):
-    """One DATA flit on an idle link at several ACK_DELAY values: both ACK flits move by exactly the change of ACK_DELAY."""
+    """One DATA flit on an idle link: both ACK flits move by exactly the change of ACK_DELAY."""
     bench = await make_bench(dut, variant=7)
     a, b = bench.a, bench.b
     for port in bench.ports:
@@ -357,7 +358,8 @@ async def replay_timeout_zero(dut):
 
 @cocotb.test()
 async def protocol_error_fields(dut):
-    """A REFRESH on a DATA flit outside the window or on type 0 is dropped with the flit; on an ACK flit with a bad ACK value, or on a duplicate, it is answered."""
+    """A REFRESH on a DATA flit outside the window or on type 0 is dropped with the flit, and answered on an
+    ACK flit with a bad ACK value or on a duplicate."""
     bench = await make_bench(dut, variant=9)
     a, b = bench.a, bench.b
     for port in bench.ports:
@@ -452,7 +454,7 @@ async def status_bits(dut):
 
 @cocotb.test()
 async def init_discards(dut):
-    """Flits at a DISABLED layer, and ACK and DATA flits at one in INIT before any peer INIT, are dropped without a count."""
+    """Flits at a DISABLED layer, and ACK and DATA flits in INIT before any peer INIT, dropped without a count."""
     bench = await make_bench(dut, variant=11, up=False)
     a, b = bench.a, bench.b
     for port in bench.ports:
