@@ -381,7 +381,8 @@ unit benches are named by their folder.
      - The acknowledgement also needs the receive buffer empty and every
        freed slot returned.
      - ``test_rpl_review`` (r6_quiesce_drain, with a stalled consumer and
-       with lost credit returns). The stack bench with a real LPM is not
+       with lost credit returns), ``test_rpl_quiesce`` (a monitor of the
+       idle conditions that show at the ports, under random requests). The stack bench with a real LPM is not
        part of this table yet.
    * - R7
      - Budget: two CRC trees of about 40,400 XOR gates each, the output
@@ -422,7 +423,10 @@ unit benches are named by their folder.
      - INITs are presented whatever the link state, so the first one wakes
        the link, and a layer in INIT never acknowledges quiesce.
      - Unit bench rpl_link (test_init_exchange with the link down,
-       test_quiesce). A test with a real LPM in L1 is not yet run.
+       test_quiesce). ``test_rpl_rules`` (init_cadence, an INIT presented
+       with ``ll_link_up`` low), ``test_rpl_flush``
+       (quiesce_outside_running, no acknowledgement in INIT). A test with
+       a real LPM in L1 is not yet run.
    * - R11
      - A corrupt ACK flit on an idle link makes the receiver NAK a number
        the peer has not used. The NAK timeout repeats it for ever, so the
@@ -454,7 +458,8 @@ unit benches are named by their folder.
        headers.
      - Unit bench rpl_link (test_credit_turns) and the link checker
        (a_credit_turn) in every run. ``test_rpl_replay``
-       (lost_credit_refresh).
+       (lost_credit_refresh), ``test_rpl_rules`` (credit_returns, every
+       header's return at the ports).
    * - R14
      - The LPM holds ``ll_link_up`` low through L1_ENTRY. An entry that ends
        in a fault training then counted as L1, so flits lost in flight were
@@ -465,7 +470,9 @@ unit benches are named by their folder.
        ACK timer and the INIT interval count while the link is down.
      - Unit bench rpl_txr (link drops for faults and for L1), unit bench
        rpl_link (test_ack_schedule). ``test_rpl_traffic`` (fault and
-       quiesce episodes).
+       quiesce episodes), ``test_rpl_replay`` (link_down_in_run),
+       ``test_rpl_rules`` (timers_with_link_down, an owed ACK flit
+       presented on time with the link down).
    * - R15
      - The receive latency bound of 2 cycles can't hold when round robin
        presents another VC's waiting payload first.
