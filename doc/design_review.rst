@@ -362,7 +362,9 @@ unit benches are named by their folder.
        and on link-up. At most one retraining request until the
        acknowledgement advances.
      - Murphi model (retry limit). ``test_rpl_review`` (r4_retry_limit),
-       ``test_rpl_init`` (retry_limit).
+       ``test_rpl_init`` (retry_limit), ``test_rpl_limits``
+       (retry_limit_edges, one request after exactly ``RETRY_LIMIT`` + 1
+       runs at 0 and 15).
    * - R5
      - Replay start: reading the replay RAM a cycle ahead can fall in a
        cycle that writes a new DATA flit, so the one-port RAM would be read
