@@ -82,7 +82,10 @@ time are measured in the tests and printed as ``MEASURE`` lines.
        acknowledgement taken two cycles before its send had covered.
        Made-up NAKs over the oldest flit, past the next number, stale and
        of unused numbers, of which only the part within the
-       unacknowledged flits is replayed.
+       unacknowledged flits is replayed. A NAK of the next number arriving
+       from three cycles before to three cycles after the payload that
+       takes it: replayed when the payload came first, ignored when it came
+       later, and counted consistently when both meet in one cycle.
    * - ``test_rpl_counters``
      - Every counter and interrupt bit provoked and checked, protocol errors
        of every kind, the credit split error, and a reset of one port in

@@ -520,3 +520,46 @@ async def nak_clipped(dut):
     print("MEASURE made-up NAKs at A with %d to %d unacknowledged: %s"
           % (oldest, (oldest + 5) % SEQ_MOD,
              ", ".join("%s %d+%d" % (name, nak[0] % SEQ_MOD, nak[1]) for name, nak, _ in cases)))
+
+
+@cocotb.test()
+async def nak_of_next_number(dut):
+    """A made-up NAK of A's next number arriving a few cycles before, in or after the cycle a payload takes that number."""
+    bench = await make_bench(dut, variant=27)
+    a, b = bench.a, bench.b
+    for port in bench.ports:
+        port.receiver.set_all("always")
+    outcomes = {}
+    for offset in (-3, -2, -1, 0, 1, 2, 3):
+        await wait_quiet(bench)
+        await bench.idle(2 * bench.num_vc * 18 + 2 * bench.latency + 20)
+        runs_before = await bench.read(a, REG_CNT_REPLAY)
+        nak_before = await bench.read(a, REG_CNT_NAK_RX)
+        number = bench.rules["A"].new_count % SEQ_MOD
+        b_next = bench.rules["B"].new_count % SEQ_MOD
+        # arriving far enough ahead for the payload to be placed before it
+        flit = inject(bench, a, build_ack(b_next, number, nak=(number, 1)))
+        arrival = bench.cycle + 10
+        bench.channel_ba.in_flight[-1] = (arrival, flit)
+        limit = a.sender.taken_total + 1
+        bench.at(arrival + offset, lambda limit=limit: a.sender.set_rate(1.0, limit=limit, vcs=[0]))
+        await bench.wait_until(lambda: a.sender.taken_total >= limit and bench.cycle > arrival + 4, 40,
+                               "payload taken")
+        taken_at = b.scoreboard.queues[0][-1].taken_at if b.scoreboard.queues[0] else None
+        await wait_quiet(bench)
+        sends = bench.watch["A"].data_sends(a.sender.last_data)
+        runs = await bench.read(a, REG_CNT_REPLAY) - runs_before
+        naks = await bench.read(a, REG_CNT_NAK_RX) - nak_before
+        taken = taken_at - arrival if taken_at is not None else offset
+        outcomes[taken] = (len(sends) - 1, runs)
+        if naks != 1 or runs != len(sends) - 1 or runs > 1:
+            raise CheckError("NAK of number %d, payload taken %d cycles from its arrival: %d sends, CNT_REPLAY +%d, "
+                             "CNT_NAK_RX +%d" % (number, taken, len(sends), runs, naks))
+        # taken before the NAK arrives, the number is unacknowledged and
+        # replayed; taken after, the NAK named an unused number
+        if taken < 0 and not runs or taken > 0 and runs:
+            raise CheckError("NAK of number %d, payload taken %d cycles from its arrival: %d replays"
+                             % (number, taken, runs))
+    bench.final_checks()
+    print("MEASURE NAK of the next number, payload taken at offsets from its arrival: replays %s"
+          % {taken: runs for taken, (_, runs) in sorted(outcomes.items())})
