@@ -332,7 +332,7 @@ values.
 | Lost tail without a drop report, presentation to delivery | 3*L* + 2 × `ACK_DELAY` + 24 = 104 cycles | 73 cycles | `make test` |
 | INIT, both ends enabled, to `tl_up` at both | `INIT_INTERVAL` + 2*L* + 8 = 104 cycles | 57 to 89 cycles | `make test` |
 | Receive VC progress beside a stalled VC | 10 × `NUM_VC` = 20 cycles | 11 cycles | `make test` |
-| Self-checking tests, pair bench and unit benches | all pass | 642 passed, 0 failed, none marked known (86 runs, four on the RAM macro mappings) | `make test` |
+| Self-checking tests, pair bench and unit benches | all pass | 648 passed, 0 failed, none marked known (86 runs, four on the RAM macro mappings) | `make test` |
 | Self-checking tests, stack bench | all pass | 31 passed, 0 failed (15 runs, all at full width, one on the RAM macro mappings) | `make test` |
 | Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent (m43, m45), 2 waived (m41, m60) | `make mutants` |
 | Setup WNS and TNS at WC, BC | 0 ps or more | +300.6 ps and 0 ps at WC, +481.0 ps and 0 ps at BC | `make pnr` |
