@@ -349,7 +349,8 @@ unit benches are named by their folder.
      - NAK from the next unseen number on a CRC failure or a drop report.
        ACK flits carry the sender's next sequence number, and an idle
        sender with unacknowledged flits sends one ACK flit.
-     - ``test_rpl_review`` (r3_last_flit at three latencies),
+     - ``test_rpl_review`` (r3_last_flit at three latencies, and with
+       ``ACK_DELAY`` 0 and 255),
        ``test_rpl_perf`` (single corrupt flit, dropped flit, lost tail,
        each against its bound).
    * - R4
@@ -361,7 +362,9 @@ unit benches are named by their folder.
        and on link-up. At most one retraining request until the
        acknowledgement advances.
      - Murphi model (retry limit). ``test_rpl_review`` (r4_retry_limit),
-       ``test_rpl_init`` (retry_limit).
+       ``test_rpl_init`` (retry_limit), ``test_rpl_limits``
+       (retry_limit_edges, one request after exactly ``RETRY_LIMIT`` + 1
+       runs at 0 and 15).
    * - R5
      - Replay start: reading the replay RAM a cycle ahead can fall in a
        cycle that writes a new DATA flit, so the one-port RAM would be read
@@ -380,7 +383,8 @@ unit benches are named by their folder.
      - The acknowledgement also needs the receive buffer empty and every
        freed slot returned.
      - ``test_rpl_review`` (r6_quiesce_drain, with a stalled consumer and
-       with lost credit returns). The stack bench with a real LPM is not
+       with lost credit returns), ``test_rpl_quiesce`` (a monitor of the
+       idle conditions that show at the ports, under random requests). The stack bench with a real LPM is not
        part of this table yet.
    * - R7
      - Budget: two CRC trees of about 40,400 XOR gates each, the output
@@ -400,6 +404,8 @@ unit benches are named by their folder.
        and flits arriving meanwhile are discarded.
      - Unit bench rpl_link (test_init_held, and the random test, which must
        see kept causes). ``test_rpl_init`` with short INIT intervals.
+       ``test_rpl_rules`` (kept_cause, with the link kept up and with the
+       link falling before the INIT is taken).
    * - R9
      - Receive switching livelocks: ready of VC 0 high in even cycles and
        of VC 1 in odd cycles. Each switch presents the new payload a cycle
@@ -419,15 +425,21 @@ unit benches are named by their folder.
      - INITs are presented whatever the link state, so the first one wakes
        the link, and a layer in INIT never acknowledges quiesce.
      - Unit bench rpl_link (test_init_exchange with the link down,
-       test_quiesce). A test with a real LPM in L1 is not yet run.
+       test_quiesce). ``test_rpl_rules`` (init_cadence, an INIT presented
+       with ``ll_link_up`` low), ``test_rpl_flush``
+       (quiesce_outside_running, no acknowledgement in INIT). A test with
+       a real LPM in L1 is not yet run.
    * - R11
      - A corrupt ACK flit on an idle link makes the receiver NAK a number
        the peer has not used. The NAK timeout repeats it for ever, so the
        link never falls silent and never enters L0s or L1.
      - medium
      - No repeat when nothing is known to be missing (*n* equals *a*).
-     - Unit bench rpl_seq (random traffic with bad flits against its
-       model). No directed case.
+     - ``test_rpl_review`` (r11_idle_after_repair: a lost flit, a flit
+       lost twice, a corrupt and a dropped ACK flit on an idle link, then
+       no flit and no NAK timeout for 3,200 cycles) on all four builds.
+       Unit bench rpl_seq (random traffic with bad flits against its
+       model).
    * - R12
      - The transaction layer presents a payload in the cycle the LPM commits
        to L1 with the registered acknowledgement still high, so L1 is
@@ -448,7 +460,8 @@ unit benches are named by their folder.
        headers.
      - Unit bench rpl_link (test_credit_turns) and the link checker
        (a_credit_turn) in every run. ``test_rpl_replay``
-       (lost_credit_refresh).
+       (lost_credit_refresh), ``test_rpl_rules`` (credit_returns, every
+       header's return at the ports).
    * - R14
      - The LPM holds ``ll_link_up`` low through L1_ENTRY. An entry that ends
        in a fault training then counted as L1, so flits lost in flight were
@@ -459,7 +472,9 @@ unit benches are named by their folder.
        ACK timer and the INIT interval count while the link is down.
      - Unit bench rpl_txr (link drops for faults and for L1), unit bench
        rpl_link (test_ack_schedule). ``test_rpl_traffic`` (fault and
-       quiesce episodes).
+       quiesce episodes), ``test_rpl_replay`` (link_down_in_run),
+       ``test_rpl_rules`` (timers_with_link_down, an owed ACK flit
+       presented on time with the link down).
    * - R15
      - The receive latency bound of 2 cycles can't hold when round robin
        presents another VC's waiting payload first.

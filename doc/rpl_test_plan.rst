@@ -53,29 +53,104 @@ time are measured in the tests and printed as ``MEASURE`` lines.
        around the L1 commit point. Runs on all four builds.
    * - ``test_rpl_perf``
      - Throughput, both latencies, single corrupt and dropped flits at five
-       positions, and the lost tail, each against its bound.
+       positions, and the lost tail, each against its bound. Runs on the
+       shipped build and the one-VC and four-VC builds, whose depths meet
+       the throughput bound's condition at *L* = 16.
    * - ``test_rpl_init``
      - Both start orders, INIT intervals below the latency, lost INITs, a
        reset of each port under traffic with the link lost, disable and
        enable, the retry limit, and an APB access in the first cycle after
-       each reset.
+       each reset. Runs on all four builds.
    * - ``test_rpl_switch``, ``test_rpl_review_pairs``
      - Receive VC switching with consumers ready once every 1, 2 or 3
        cycles at every phase, and beside a stalled VC, against the bound of
        10 × ``NUM_VC`` cycles.
    * - ``test_rpl_review``
-     - One or more cases for each finding R1 to R6 of the design review.
+     - One or more cases for each finding R1 to R6 of the design review,
+       and R11: after a lost flit is repaired, or an ACK flit is spoiled on
+       an idle link, neither end sends a flit once its owed ACK flits have
+       gone (2 × ``NUM_VC`` × (``ACK_DELAY`` + 2) cycles), and
+       ``CNT_NAK_TIMEOUT`` stays still.
    * - ``test_rpl_replay``
      - A corrupt flit in a replay run, a replay of a replay, a NAK during
        a run, a NAK meeting the replay timer, sequence and window wrap,
        credit exhaustion per VC, a lost ACK flit and a lost credit return.
+       The link falling in the middle of a run, after which every
+       unacknowledged flit is replayed from the oldest. A
+       ``REPLAY_TIMEOUT`` of 10 under saturated traffic, where
+       acknowledgements keep passing runs and no flit is replayed that an
+       acknowledgement taken two cycles before its send had covered.
+       Made-up NAKs over the oldest flit, past the next number, stale and
+       of unused numbers, of which only the part within the
+       unacknowledged flits is replayed. A NAK of the next number arriving
+       from three cycles before to three cycles after the payload that
+       takes it: replayed when the payload came first, ignored when it came
+       later, and counted consistently when both meet in one cycle.
    * - ``test_rpl_counters``
      - Every counter and interrupt bit provoked and checked, protocol errors
        of every kind, the credit split error, and a reset of one port in
-       mid-traffic with an access in the first cycle after it.
+       mid-traffic with an access in the first cycle after it, so also
+       ``CAP`` and the ``CREDIT`` registers of each build. Runs on all four
+       builds.
    * - ``test_rpl_corner``
      - A DATA flit for an occupied slot, and a split fixed with ``ENABLE``
-       held.
+       held. Runs on all four builds.
+   * - ``test_rpl_limits``
+     - Register limits on all four builds. ``CNT_CRC``, ``CNT_DROP`` and
+       ``CNT_PROTO`` driven past 0xFFFF, then cleared. Each VC's
+       ``CREDIT`` taking the sum one past ``RX_DEPTH``, with every
+       ``ENABLE`` write setting bit 6 again. Uneven regions with a VC of
+       size 0, where the peer takes exactly each region, and ``CREDIT``
+       written while running, which counts only from the next enable. A
+       payload for a VC without a region waits. ``RETRY_LIMIT`` of 0 and
+       15, and DATA flits at the edges of the receive window.
+   * - ``test_rpl_flush``
+     - A disable while the LPM holds off a flit, which stays presented and
+       unchanged, and a disable with payloads held for a stalled consumer,
+       which are all lost and reported. A disable in INIT with an INIT
+       held, which reports nothing. ``ll_quiesce_req`` with both ends
+       DISABLED, then with one in INIT. Disables and one-sided resets
+       under saturated traffic with faults, counted in ``CNT_FLUSH``. A
+       port reset that comes back with ``INIT_INTERVAL`` 1, whose INITs
+       without ``SEEN`` reach the peer in consecutive cycles and flush it
+       once.
+       ``s_tx_ready``, ``tx_credit`` and ``m_rx_valid`` are low whenever
+       ``tl_up`` is.
+   * - ``test_rpl_rules``
+     - Port rules on all four builds. ``s_tx_ready`` with ``s_tx_valid`` low
+       follows ``s_tx_vc`` and the VC's credit. INITs exactly
+       ``INIT_INTERVAL`` apart at 1, 2, 7, 64 and 200, a shorter value
+       taking effect at once, and an INIT presented with the link down. A
+       ``REFRESH`` at an idle layer returns every VC's delivered count
+       within 2 × ``NUM_VC`` headers, then the layer falls silent. Every
+       word of the 12-bit address space, with ``pslverr`` exactly off the
+       map, writes to read-only registers ignored and address bits 1:0
+       ignored. A cause for going RUNNING kept behind an INIT held on
+       ``m_flit``, acted on once the INIT is taken or dropped when the link
+       falls first. Both ACK flits of a single DATA flit (the idle
+       sender's and the receiver's) move by exactly the change of
+       ``ACK_DELAY`` from 1 to 255, and 0 sends no later than 1. A
+       ``REPLAY_TIMEOUT`` of 0 replays exactly as 1 does. A ``REFRESH``
+       carried by a DATA flit outside the window or by a type-0 flit is
+       dropped with it, and one carried by an ACK flit with a bad ``ACK``
+       value or by a duplicate is answered. ``STATUS`` bit 2 in INIT and
+       bit 4 while a run waits for the LPM. Flits at a DISABLED layer, and
+       ACK and DATA flits in INIT before any peer INIT, dropped without a
+       count and without writing the receive buffer. With ``ll_link_up``
+       low, the replay, NAK and refresh timers stop for 1,000 cycles while
+       each has a cause, and an owed ACK flit is still presented on time.
+       Under random traffic, every DATA and ACK header carries a credit
+       return for a real VC, whose count is that VC's delivered count when
+       the header was loaded, and every VC goes out in every
+       2 × ``NUM_VC`` headers. An idle sender sends one ACK flit after a
+       burst, and the next only after another DATA flit.
+   * - ``test_rpl_quiesce``
+     - Bursts both ways under random ``ll_quiesce_req`` windows and L1
+       episodes, with and without faults, on all four builds. A monitor
+       per port fails on ``ll_quiesce_ack`` after a cycle in which the
+       port had own flits unacknowledged, credits of the peer out, a
+       payload in its receive buffer or a freed count not yet sent, as
+       far as these show at the ports.
 
 Unit benches
 ------------

@@ -4,8 +4,8 @@ import cocotb
 
 from rpl_channel import CORRUPT, LOSE
 from rpl_bench import Bench
-from rpl_directed import expect, make_bench, replayed_seqs, runs_of, wait_quiet, watch_both
-from rpl_flit import T_ACK, T_DATA
+from rpl_directed import expect, inject, make_bench, replayed_seqs, runs_of, wait_quiet, watch_both
+from rpl_flit import SEQ_MOD, T_ACK, T_DATA, build_ack
 from rpl_model import (
     REG_ACK_DELAY,
     REG_CNT_CRC,
@@ -363,3 +363,203 @@ async def lost_credit_refresh(dut):
     await expect(bench, bench.a, REG_CNT_REFRESH, 1, "CNT_REFRESH")
     await expect(bench, bench.a, REG_CNT_REPLAY_TIMER, 0, "CNT_REPLAY_TIMER")
     await exact_counters(bench)
+
+
+# link-down during a replay run
+
+@cocotb.test()
+async def link_down_in_run(dut):
+    """The link falls in a replay run: on its return every unacknowledged flit is replayed from the oldest."""
+    bench = Bench(dut, variant=24, latency=16)
+    watch_both(bench)
+    await bench.start()
+    await bench.bring_up(settings=whole_split_of(dut))
+    spoiler = Spoiler(bench, new_faults={index: LOSE for index in range(4, 16)})
+    episode = {}
+
+    def fall_in_run(cycle, flit):
+        if spoiler.run_index == 5 and "task" not in episode:
+            episode["task"] = cocotb.start_soon(bench.link.fault_episode(30))
+            episode["fell"] = cycle
+
+    bench.watch["A"].sent_hooks.append(fall_in_run)
+    saturate(bench, 24, vcs=[0])
+    await bench.wait_until(lambda: "task" in episode, 400, "the link falling in the run")
+    await episode["task"]
+    # ll_link_up is driven high from the next cycle
+    risen = bench.cycle + 1
+    rules = bench.rules["A"]
+    unacknowledged = [(rules.acked + index) % 1024 for index in range((rules.new_count - rules.acked) % 1024)]
+    await wait_quiet(bench)
+    bench.final_checks()
+    sent = [(cycle, flit.seq) for cycle, flit in bench.watch["A"].sent if flit.kind == T_DATA]
+    before = [seq for cycle, seq in sent if cycle < risen]
+    after = [(cycle, seq) for cycle, seq in sent if cycle >= risen]
+    bench.log.info("link fell at cycle %d in the run, rose at %d; unacknowledged %s; DATA sent after %s",
+                   episode["fell"], risen, unacknowledged, after[:12])
+
+    # The run goes on where it stopped until the widened run has read the
+    # oldest flit again, which takes two cycles like any run's start; as
+    # for a NAK that takes a run back, we allow two more.
+    back = [index for index, (cycle, seq) in enumerate(after) if unacknowledged and seq == unacknowledged[0]]
+    carried = [seq for _, seq in after[:back[0]]] if back else []
+    rest = [seq for _, seq in after[back[0]:]] if back else []
+    if not back or not 2 <= after[back[0]][0] - risen <= 4 or rest != unacknowledged \
+            or carried != [(before[-1] + 1 + index) % 1024 for index in range(len(carried))]:
+        raise CheckError("after the link rose at cycle %d with %s unacknowledged, A sent %s"
+                         % (risen, unacknowledged, after[:len(unacknowledged) + 4]))
+    await exact_counters(bench)
+    await expect(bench, bench.a, REG_CNT_REPLAY_TIMER, 0, "CNT_REPLAY_TIMER")
+    print("MEASURE link down in a replay run: %d flits unacknowledged at its return, replayed from the oldest "
+          "%d cycles after the rise, after %d of the old run" % (len(unacknowledged), after[back[0]][0] - risen,
+                                                                 len(carried)))
+
+
+@cocotb.test()
+async def ack_passes_run(dut):
+    """REPLAY_TIMEOUT below the gap between ACK flits under saturated traffic: runs skip what arriving
+    acknowledgements cover."""
+    bench = await make_bench(dut, variant=25, latency=16, settings=whole_split_of(dut))
+    a = bench.a
+    await bench.write(a, REG_REPLAY_TIMEOUT, 10)
+    acked_at = []
+    stale = []
+
+    def on_taken(cycle, flit):
+        if flit.good and flit.kind in (T_DATA, T_ACK):
+            acked_at.append((cycle, flit.ack))
+
+    def acked_by(cycle):
+        """A's acknowledgement as of the flits it took up to cycle."""
+        value = None
+        for taken, ack in acked_at:
+            if taken > cycle:
+                break
+            value = ack
+        return value
+
+    seen = set()
+
+    def on_sent(cycle, flit):
+        if flit.kind != T_DATA:
+            return
+        key = (flit.vc, flit.payload)
+        if key in seen:
+            # read a cycle ahead, so an acknowledgement taken two cycles
+            # before the send had to skip it
+            ack = acked_by(cycle - 2)
+            next_seq = bench.rules["A"].new_count % 1024
+            if ack is not None and (flit.seq - ack) % 1024 >= (next_seq - ack) % 1024:
+                stale.append((cycle, flit.seq, ack))
+        seen.add(key)
+
+    bench.watch["A"].taken_hooks.append(on_taken)
+    bench.watch["A"].sent_hooks.append(on_sent)
+    saturate(bench, 1500, vcs=[0])
+    await bench.wait_until(lambda: bench.a.sender.taken_total >= bench.a.sender.limit, 4000, "stream taken")
+    await bench.write(a, REG_REPLAY_TIMEOUT, 1024)
+    await wait_quiet(bench)
+    bench.final_checks()
+    # A skip re-reads the buffer, so it shows as a run that stops and one
+    # further on that starts a cycle or two later
+    runs = runs_of(replayed_seqs(bench, 0))
+    skips = sum(1 for first, second in zip(runs, runs[1:])
+                if second[0][0] - first[-1][0] <= 3 and 1 < (second[0][1] - first[-1][1]) % 1024 < 512)
+    timers = await bench.read(a, REG_CNT_REPLAY_TIMER)
+    print("MEASURE REPLAY_TIMEOUT 10 at L=16: %d timer expiries, %d runs, %d skips within runs, %d stale replays"
+          % (timers, len(runs), skips, len(stale)))
+    if stale:
+        raise CheckError("replayed flits already acknowledged two cycles before their send (cycle, seq, ack): %s"
+                         % stale[:6])
+    if timers < 10 or not skips:
+        raise CheckError("bench: %d timer expiries and %d skips, the case did not happen" % (timers, skips))
+    await exact_counters(bench)
+
+
+@cocotb.test()
+async def nak_clipped(dut):
+    """Made-up NAKs at A: only their part between the oldest unacknowledged flit and the next number is replayed."""
+    bench = await make_bench(dut, variant=26)
+    a, b = bench.a, bench.b
+    for port in bench.ports:
+        port.receiver.set_all("always")
+    await wait_quiet(bench)
+    for port in bench.ports:
+        for address in (REG_CNT_NAK_RX, REG_CNT_REPLAY, REG_CNT_REPLAY_TIMER, REG_CNT_DUP):
+            await bench.write(port, address, 0)
+    # B's own flits to A are lost, so A keeps six flits unacknowledged
+    bench.channel_ba.lose_filter = lambda flit: id(flit) not in bench.injected
+    oldest = bench.rules["A"].new_count % SEQ_MOD
+    saturate(bench, 6, vcs=[0])
+    await bench.wait_until(lambda: a.sender.taken_total >= a.sender.limit, 50, "burst taken")
+    await bench.idle(3 * bench.latency)
+    b_next = bench.rules["B"].new_count % SEQ_MOD
+    cases = (("over the oldest", (oldest - 2, 4), [oldest, oldest + 1]),
+             ("past the next number", (oldest + 4, 10), [oldest + 4, oldest + 5]),
+             ("stale", (oldest - 10, 5), []),
+             ("unused", (oldest + 6, 2), []))
+    for name, nak, wanted in cases:
+        since = bench.cycle
+        inject(bench, a, build_ack(b_next, oldest, nak=nak))
+        await bench.wait_until(lambda: a.rx_channel.empty(), 50, "NAK at A")
+        await bench.idle(2 * bench.latency)
+        replayed = [seq for cycle, seq in replayed_seqs(bench, since)]
+        if replayed != [seq % SEQ_MOD for seq in wanted]:
+            raise CheckError("NAK %d+%d (%s) with %d to %d unacknowledged replayed %s"
+                             % (nak + (name, oldest, oldest + 5, replayed)))
+
+    # B owes nothing, so the replay timer finds the lost acknowledgements
+    bench.channel_ba.lose_filter = None
+    await bench.write(a, REG_REPLAY_TIMEOUT, 100)
+    await wait_quiet(bench)
+    bench.final_checks()
+    await expect(bench, a, REG_CNT_NAK_RX, len(cases), "CNT_NAK_RX")
+    await expect(bench, a, REG_CNT_REPLAY_TIMER, 1, "CNT_REPLAY_TIMER")
+    await expect(bench, a, REG_CNT_REPLAY, 3, "CNT_REPLAY")
+    await expect(bench, b, REG_CNT_DUP, 4 + 6, "CNT_DUP")
+    print("MEASURE made-up NAKs at A with %d to %d unacknowledged: %s"
+          % (oldest, (oldest + 5) % SEQ_MOD,
+             ", ".join("%s %d+%d" % (name, nak[0] % SEQ_MOD, nak[1]) for name, nak, _ in cases)))
+
+
+@cocotb.test()
+async def nak_of_next_number(dut):
+    """A made-up NAK of A's next number arriving a few cycles before, in or after the cycle a payload takes that number."""
+    bench = await make_bench(dut, variant=27)
+    a, b = bench.a, bench.b
+    for port in bench.ports:
+        port.receiver.set_all("always")
+    outcomes = {}
+    for offset in (-3, -2, -1, 0, 1, 2, 3):
+        await wait_quiet(bench)
+        await bench.idle(2 * bench.num_vc * 18 + 2 * bench.latency + 20)
+        runs_before = await bench.read(a, REG_CNT_REPLAY)
+        nak_before = await bench.read(a, REG_CNT_NAK_RX)
+        number = bench.rules["A"].new_count % SEQ_MOD
+        b_next = bench.rules["B"].new_count % SEQ_MOD
+        # arriving far enough ahead for the payload to be placed before it
+        flit = inject(bench, a, build_ack(b_next, number, nak=(number, 1)))
+        arrival = bench.cycle + 10
+        bench.channel_ba.in_flight[-1] = (arrival, flit)
+        limit = a.sender.taken_total + 1
+        bench.at(arrival + offset, lambda limit=limit: a.sender.set_rate(1.0, limit=limit, vcs=[0]))
+        await bench.wait_until(lambda: a.sender.taken_total >= limit and bench.cycle > arrival + 4, 40,
+                               "payload taken")
+        taken_at = b.scoreboard.queues[0][-1].taken_at if b.scoreboard.queues[0] else None
+        await wait_quiet(bench)
+        sends = bench.watch["A"].data_sends(a.sender.last_data)
+        runs = await bench.read(a, REG_CNT_REPLAY) - runs_before
+        naks = await bench.read(a, REG_CNT_NAK_RX) - nak_before
+        taken = taken_at - arrival if taken_at is not None else offset
+        outcomes[taken] = (len(sends) - 1, runs)
+        if naks != 1 or runs != len(sends) - 1 or runs > 1:
+            raise CheckError("NAK of number %d, payload taken %d cycles from its arrival: %d sends, CNT_REPLAY +%d, "
+                             "CNT_NAK_RX +%d" % (number, taken, len(sends), runs, naks))
+        # taken before the NAK arrives, the number is unacknowledged and
+        # replayed; taken after, the NAK named an unused number
+        if taken < 0 and not runs or taken > 0 and runs:
+            raise CheckError("NAK of number %d, payload taken %d cycles from its arrival: %d replays"
+                             % (number, taken, runs))
+    bench.final_checks()
+    print("MEASURE NAK of the next number, payload taken at offsets from its arrival: replays %s"
+          % {taken: runs for taken, (_, runs) in sorted(outcomes.items())})
