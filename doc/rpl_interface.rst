@@ -621,7 +621,9 @@ them. Flits acknowledged while the run goes on are skipped. A run starts on:
 - a received NAK [*s*, *s* + *len*): the part of it between the oldest
   unacknowledged flit and the next sequence number is replayed, and a NAK
   that names none of those flits (stale, or of numbers not used yet) is
-  ignored. ``CNT_NAK_RX`` counts every NAK received.
+  ignored. The next sequence number is the one before a payload taken in the
+  cycle the NAK arrives, so a NAK naming the number that payload takes is
+  ignored too. ``CNT_NAK_RX`` counts every NAK received.
 - the replay timer: when the oldest unacknowledged flit has gone
   ``REPLAY_TIMEOUT`` cycles without being acknowledged since it was last
   sent, every unacknowledged flit is replayed and ``CNT_REPLAY_TIMER``

@@ -556,8 +556,9 @@ async def nak_of_next_number(dut):
             raise CheckError("NAK of number %d, payload taken %d cycles from its arrival: %d sends, CNT_REPLAY +%d, "
                              "CNT_NAK_RX +%d" % (number, taken, len(sends), runs, naks))
         # taken before the NAK arrives, the number is unacknowledged and
-        # replayed; taken after, the NAK named an unused number
-        if taken < 0 and not runs or taken > 0 and runs:
+        # replayed; taken in the same cycle or after, the NAK named an unused
+        # number
+        if taken < 0 and not runs or taken >= 0 and runs:
             raise CheckError("NAK of number %d, payload taken %d cycles from its arrival: %d replays"
                              % (number, taken, runs))
     bench.final_checks()
