@@ -19,6 +19,7 @@ module olv_rpl_link_checker #(
     input logic                             rx_enable,
     input logic                             flush,
     input logic [               NUM_VC-1:0] tx_credit,
+    input logic [NUM_VC*`OLV_RPL_SLOT_W-1:0] tx_slot,
     input logic                             init_due,
     input logic                             ack_due,
     input logic                             hdr_refresh,
@@ -154,6 +155,53 @@ module olv_rpl_link_checker #(
     end
   end
 
+  // Slots in flight per VC, freed by the peer in slot order from its own
+  // head, which starts at slot 0 after every flush.
+  localparam int REGION_MAX = `OLV_RPL_WINDOW;
+
+  logic [REGION_MAX-1:0] slot_out[NUM_VC];
+  logic [CNT_W-1:0] peer_head[NUM_VC];
+  logic [NUM_VC-1:0] slot_taken_free;
+  logic [NUM_VC-1:0] return_frees_out;
+  logic [REGION_MAX-1:0] return_map[NUM_VC];
+
+  always_comb begin
+    for (int v = 0; v < NUM_VC; v++) begin
+      int slot;
+      int step;
+      slot = int'(tx_slot[v*`OLV_RPL_SLOT_W+:`OLV_RPL_SLOT_W]);
+      slot_taken_free[v] = slot < int'(peer_size[v]) && !slot_out[v][slot];
+      return_map[v] = '0;
+      step = int'(CNT_W'(ret_count - returned[v]));
+      if (ret_valid && int'(ret_vc) == v && ret_in_range) begin
+        for (int k = 0; k < REGION_MAX; k++) begin
+          if (k < step && peer_size[v] != 0) begin
+            return_map[v][(int'(peer_head[v]) + k) % int'(peer_size[v])] = 1'b1;
+          end
+        end
+      end
+      return_frees_out[v] = (return_map[v] & ~slot_out[v]) == '0 && step <= int'(in_flight[v]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < NUM_VC; v++) begin
+      if (!rst_n || flush) begin
+        slot_out[v]  <= '0;
+        peer_head[v] <= '0;
+      end else begin
+        slot_out[v] <= slot_out[v] & ~return_map[v];
+        if (tx_data_load && int'(tx_data_vc) == v) begin
+          slot_out[v][tx_slot[v*`OLV_RPL_SLOT_W+:`OLV_RPL_SLOT_W]] <= 1'b1;
+        end
+        if (ret_valid && int'(ret_vc) == v && ret_in_range && peer_size[v] != 0) begin
+          peer_head[v] <= CNT_W'((int'(peer_head[v]) + int'(CNT_W'(ret_count - returned[v]))) %
+                                 int'(peer_size[v]));
+        end
+      end
+    end
+  end
+
   // verilog_format: off
 
   // layer state
@@ -232,6 +280,14 @@ module olv_rpl_link_checker #(
 
       a_in_flight_design :
       assert property (in_flight_all[v*CNT_W+:CNT_W] == in_flight[v]);
+
+      // a new flit never takes a slot still in flight
+      a_slot_free :
+      assert property (tx_data_load && int'(tx_data_vc) == v |-> slot_taken_free[v]);
+
+      // a return frees only slots in flight
+      a_return_in_flight :
+      assert property (ret_valid && int'(ret_vc) == v && ret_in_range |-> return_frees_out[v]);
     end
   endgenerate
 
@@ -315,6 +371,7 @@ bind olv_rpl_link olv_rpl_link_checker #(
     .rx_enable      (rx_enable),
     .flush          (flush),
     .tx_credit      (tx_credit),
+    .tx_slot        (tx_slot),
     .init_due       (init_due),
     .ack_due        (ack_due),
     .hdr_refresh    (hdr_refresh),

@@ -10,6 +10,9 @@ module olv_rpl_replay_checker #(
     input logic                          flush,
     input logic                          rx_hdr_ok,
     input logic                          tx_data_load,
+    input logic [     `OLV_RPL_VC_W-1:0] tx_data_vc,
+    input logic [   `OLV_RPL_SLOT_W-1:0] tx_data_slot,
+    input logic [`OLV_RPL_PAYLOAD_W-1:0] tx_data_payload,
     input logic                          rp_take,
     input logic [    `OLV_RPL_SEQ_W-1:0] next_seq,
     input logic                          window_open,
@@ -62,6 +65,32 @@ module olv_rpl_replay_checker #(
       requested <= 1'b1;
     end
   end
+
+  // Entries written, by sequence number modulo REPLAY_DEPTH, with the
+  // number each was written for.
+  localparam int ADDR_W = $clog2(REPLAY_DEPTH);
+  localparam int ENTRY_W = `OLV_RPL_PAYLOAD_W + `OLV_RPL_VC_W + `OLV_RPL_SLOT_W;
+
+  logic [ENTRY_W-1:0] written[REPLAY_DEPTH];
+  logic [SEQ_W-1:0] written_seq[REPLAY_DEPTH];
+  // The RAM is not reset, so the flags start clear from the declaration.
+  /* verilator lint_off PROCASSINIT */
+  logic [REPLAY_DEPTH-1:0] written_any = '0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (tx_data_load) begin
+      written[next_seq[ADDR_W-1:0]] <= {tx_data_slot, tx_data_vc, tx_data_payload};
+      written_seq[next_seq[ADDR_W-1:0]] <= next_seq;
+      written_any[next_seq[ADDR_W-1:0]] <= 1'b1;
+    end
+  end
+
+  // the replay flit presented is the entry stored for its number
+  a_rp_entry :
+  assert property (rp_valid |-> written_any[rp_seq[ADDR_W-1:0]] &&
+      written_seq[rp_seq[ADDR_W-1:0]] == rp_seq &&
+      {rp_slot, rp_vc, rp_payload} == written[rp_seq[ADDR_W-1:0]]);
 
   // one-port RAM
   a_ram_one_port :
@@ -159,6 +188,9 @@ bind olv_rpl_replay olv_rpl_replay_checker #(
     .flush          (flush),
     .rx_hdr_ok      (rx_hdr_ok),
     .tx_data_load   (tx_data_load),
+    .tx_data_vc     (tx_data_vc),
+    .tx_data_slot   (tx_data_slot),
+    .tx_data_payload(tx_data_payload),
     .rp_take        (rp_take),
     .next_seq       (next_seq),
     .window_open    (window_open),

@@ -10,6 +10,7 @@ module olv_rpl_rxbuf_checker #(
     input logic                               rst_n,
     input logic                               flush,
     input logic                               rx_write,
+    input logic [     `OLV_RPL_PAYLOAD_W-1:0] rx_payload,
     input logic [       $clog2(RX_DEPTH)-1:0] write_addr,
     input logic                               read,
     input logic [       $clog2(RX_DEPTH)-1:0] pick_addr,
@@ -67,6 +68,70 @@ module olv_rpl_rxbuf_checker #(
     end
   end
 
+  // payloads written and not yet delivered, by address
+  logic [RX_DEPTH-1:0] held;
+  logic [`OLV_RPL_PAYLOAD_W-1:0] stored[RX_DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      held <= '0;
+    end else begin
+      if (transfer) begin
+        held[present_addr_reg] <= 1'b0;
+      end
+      if (rx_write) begin
+        held[write_addr]   <= 1'b1;
+        stored[write_addr] <= rx_payload;
+      end
+    end
+  end
+
+  // cycles the presented payload has been on the port, this one included
+  logic present_kept;
+  logic [`OLV_RPL_VC_W-1:0] present_vc_q;
+  logic [3:0] shown;
+  logic [3:0] shown_q;
+
+  assign shown = (present_kept && m_rx_vc == present_vc_q) ?
+      ((shown_q == 4'd8) ? shown_q : shown_q + 4'd1) : 4'd1;
+
+  always_ff @(posedge clk) begin
+    present_kept <= rst_n && m_rx_valid && !transfer && !flush;
+    present_vc_q <= m_rx_vc;
+    shown_q <= shown;
+  end
+
+  // Cycles each VC's head has waited without a transfer, and whether its
+  // ready stayed low for 8 cycles in a row meanwhile.
+  localparam int BOUND = 10 * NUM_VC;
+
+  logic [NUM_VC-1:0] head_full;
+  logic [NUM_VC-1:0] head_out;
+  logic [5:0] wait_count[NUM_VC];
+  logic [2:0] quiet[NUM_VC];
+  logic [NUM_VC-1:0] gap_seen;
+
+  always_comb begin
+    for (int v = 0; v < NUM_VC; v++) begin
+      head_full[v] = !last_reg[v*CNT_W+CNT_W-1] &&
+          valid_reg[ADDR_W'(base_reg[v*ADDR_W+:ADDR_W] + head[v])];
+      head_out[v] = transfer && int'(m_rx_vc) == v;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < NUM_VC; v++) begin
+      if (!rst_n || flush || !head_full[v] || head_out[v]) begin
+        wait_count[v] <= '0;
+        gap_seen[v] <= 1'b0;
+      end else begin
+        wait_count[v] <= (wait_count[v] == '1) ? wait_count[v] : wait_count[v] + 1'b1;
+        gap_seen[v] <= gap_seen[v] || (quiet[v] == 3'd7 && !m_rx_ready[v]);
+      end
+      quiet[v] <= m_rx_ready[v] ? 3'd0 : (quiet[v] == 3'd7) ? quiet[v] : quiet[v] + 3'd1;
+    end
+  end
+
   // regions completely filled
   logic [NUM_VC-1:0] region_full;
 
@@ -119,6 +184,17 @@ module olv_rpl_rxbuf_checker #(
   a_present_vc :
   assert property (m_rx_valid |-> int'(m_rx_vc) < NUM_VC);
 
+  // Delivery in slot order, once, of written payloads only: the presented
+  // payload sits at its VC's head slot and is what was written there.
+  a_present_written :
+  assert property (m_rx_valid |-> held[present_addr_reg] && m_rx_data == stored[present_addr_reg] &&
+      present_addr_reg == ADDR_W'(base_reg[m_rx_vc*ADDR_W+:ADDR_W] + present_slot_reg));
+
+  // a switch only after the hold, to a VC that was ready while the presented one was not
+  a_switch_hold :
+  assert property (m_rx_valid && !transfer && !flush ##1 m_rx_vc != $past(m_rx_vc) |->
+      $past(shown) == 4'd8 && !$past(ready_all[$past(m_rx_vc)]));
+
   // the presented payload is its VC's head and still held
   a_present_head :
   assert property (m_rx_valid |-> valid_reg[present_addr_reg] && present_slot_reg == head[m_rx_vc]);
@@ -150,6 +226,11 @@ module olv_rpl_rxbuf_checker #(
   cover property (transfer && flush);
 
   for (genvar v = 0; v < NUM_VC; v++) begin : g_vc
+    // The interface specification's switching bound. The proof
+    // rpl_rxbuf_progress finds a wait of 23 cycles at NUM_VC 2.
+    a_progress :
+    assert property (head_full[v] && !gap_seen[v] |-> wait_count[v] <= 6'(BOUND));
+
     c_transfer :
     cover property (transfer && m_rx_vc == v);
 
@@ -167,6 +248,7 @@ bind olv_rpl_rxbuf olv_rpl_rxbuf_checker #(
     .rst_n           (rst_n),
     .flush           (flush),
     .rx_write        (rx_write),
+    .rx_payload      (rx_payload),
     .write_addr      (write_addr),
     .read            (read),
     .pick_addr       (pick_addr),

@@ -8,6 +8,7 @@ module olv_rpl_seq_checker (
     input logic                          flush,
     input logic                          seq_new,
     input logic                          seq_dup,
+    input logic [    `OLV_RPL_SEQ_W-1:0] rx_seq,
     input logic                          rx_write,
     input logic                          tx_nak_sent,
     input logic [    `OLV_RPL_SEQ_W-1:0] seq_ack,
@@ -80,6 +81,27 @@ module olv_rpl_seq_checker (
 
   assign ack_step = seq_ack - ack_before;
 
+  // numbers written since a last passed them, kept apart from the bitmap
+  logic [WINDOW-1:0] written;
+  logic [WINDOW-1:0] passed_now;
+
+  always_comb begin
+    passed_now = '0;
+    for (int index = 0; index < STEP; index++) begin
+      if (index < int'(ack_step)) begin
+        passed_now[8'(ack_before[7:0]+index)] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      written <= '0;
+    end else begin
+      written <= (written & ~passed_now) | (rx_write ? (WINDOW'(1) << rx_seq[7:0]) : '0);
+    end
+  end
+
   // window bounds
   a_unseen_in_reach :
   assert property (unseen_dist <= WINDOW_D);
@@ -114,6 +136,9 @@ module olv_rpl_seq_checker (
       flush
   ) && !after_reset |-> (ahead_before & ((1 << ack_step) - 1)) == ((1 << ack_step) - 1));
 
+  a_ack_written :
+  assert property (!$past(flush) && !after_reset |-> (passed_now & ~written) == '0);
+
   // flush and timeout
   a_flush_clear :
   assert property (flush |=> seq_ack == '0 && unseen_reg == '0 && !nak_valid && !timer_run_reg);
@@ -144,6 +169,7 @@ bind olv_rpl_seq olv_rpl_seq_checker u_seq_checker (
     .flush         (flush),
     .seq_new       (seq_new),
     .seq_dup       (seq_dup),
+    .rx_seq        (rx_seq),
     .rx_write      (rx_write),
     .tx_nak_sent   (tx_nak_sent),
     .seq_ack       (seq_ack),
