@@ -29,6 +29,14 @@ EXPECTED = [
     "power_lanes_withdraw",
     "power_lanes_committed",
     "power_lanes_cover",
+    "rpl_rxbuf_order",
+    "rpl_rxbuf_progress",
+    "rpl_rxbuf_bound",
+    "rpl_rxbuf_cover",
+    "rpl_replay_prove",
+    "rpl_replay_cover",
+    "rpl_link_prove",
+    "rpl_link_cover",
 ]
 
 # Proofs that fail on a fault handed to the design, listed as known issues.
