@@ -11,6 +11,9 @@ module olv_rpl_rxbuf_checker #(
     input logic                               flush,
     input logic                               rx_write,
     input logic [     `OLV_RPL_PAYLOAD_W-1:0] rx_payload,
+    input logic [          `OLV_RPL_VC_W-1:0] rx_vc,
+    input logic [        `OLV_RPL_SLOT_W-1:0] rx_slot,
+    input logic                               slot_busy,
     input logic [       $clog2(RX_DEPTH)-1:0] write_addr,
     input logic                               read,
     input logic [       $clog2(RX_DEPTH)-1:0] pick_addr,
@@ -190,6 +193,12 @@ module olv_rpl_rxbuf_checker #(
   assert property (m_rx_valid |-> held[present_addr_reg] && m_rx_data == stored[present_addr_reg] &&
       present_addr_reg == ADDR_W'(base_reg[m_rx_vc*ADDR_W+:ADDR_W] + present_slot_reg));
 
+  // the slot look-up of a slot in range
+  a_slot_busy :
+  assert property (int'(rx_vc) < NUM_VC && !cleared_q &&
+      CNT_W'(rx_slot) <= last_reg[rx_vc*CNT_W+:CNT_W] && !last_reg[rx_vc*CNT_W+CNT_W-1] |->
+      slot_busy == held[write_addr]);
+
   // a switch only after the hold, to a VC that was ready while the presented one was not
   a_switch_hold :
   assert property (m_rx_valid && !transfer && !flush ##1 m_rx_vc != $past(m_rx_vc) |->
@@ -249,6 +258,9 @@ bind olv_rpl_rxbuf olv_rpl_rxbuf_checker #(
     .flush           (flush),
     .rx_write        (rx_write),
     .rx_payload      (rx_payload),
+    .rx_vc           (rx_vc),
+    .rx_slot         (rx_slot),
+    .slot_busy       (slot_busy),
     .write_addr      (write_addr),
     .read            (read),
     .pick_addr       (pick_addr),
