@@ -37,6 +37,8 @@ EXPECTED = [
     "rpl_replay_cover",
     "rpl_link_prove",
     "rpl_link_cover",
+    "rpl_seq_bmc",
+    "rpl_seq_cover",
 ]
 
 # Proofs that fail on a fault handed to the design, listed as known issues.
