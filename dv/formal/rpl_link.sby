@@ -4,11 +4,12 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 20
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
