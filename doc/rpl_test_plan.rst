@@ -137,10 +137,149 @@ negative or above the peer's region size, every VC's count is returned in
 every 2 × ``NUM_VC`` headers, and the one-port RAM is never read and written
 in one cycle.
 
+Formal
+------
+
+``make formal`` runs the proofs of four units next to those of the
+Olivares-LPM (``dv/formal/rpl_*``), with the same runner and the same rule:
+a proof that fails, is undecided or runs out of time fails the target. Each
+harness wraps one unit alone at ``NUM_VC`` 2. The units that hold payloads
+see an 8-bit payload, which ``dv/formal/rpl_narrow.vh`` sets for the proofs
+only, since the data path is a RAM that the proofs follow through one tracked
+entry. The environment is written as assumptions in the harness, each with
+its reason, and the solver picks every other input in every cycle. The
+receive readys in particular are free, so a consumer may even look at
+``m_rx_valid``, which the interface specification forbids. A proof that
+holds for such a consumer holds for a legal one.
+
+A tracked entry works as follows. The solver picks one slot of one VC (or
+one sequence number) at the start and keeps it. The harness remembers what
+was last written there, and whenever the unit presents that slot it must
+present exactly that. Since the choice is free, the check holds for every
+slot.
+
+Every proved property is also a concurrent assertion in the unit's checker,
+so it is checked in every simulation as well:
+``olv_rpl_rxbuf_checker`` (``a_present_written``, ``a_slot_busy``,
+``a_present_hold``, ``a_switch_hold``, ``a_progress``), ``olv_rpl_replay_checker``
+(``a_count``, ``a_count_max``, ``a_run_inside``, ``a_ram_one_port``,
+``a_rp_entry``), ``olv_rpl_seq_checker`` (``a_ack_step``, ``a_ack_received``,
+``a_ack_written``, ``a_unseen_in_reach``, ``a_bits_inside``,
+``a_nak_inside``) and
+``olv_rpl_link_checker`` (``a_in_flight``, ``a_slot_free``,
+``a_return_in_flight``). The k-induction proofs also state lemmas on the
+unit's own registers, which the induction needs and which are proved with
+the rest, and these are not repeated in the checkers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit, sizes
+     - Properties
+     - Engine, depth
+     - Left out
+   * - ``rpl_rxbuf`` (order)
+     - ``olv_rpl_rxbuf``, ``RX_DEPTH`` 32
+     - Each VC presents its slots in slot order from slot 0, each written
+       slot exactly once and with the payload last written there, and
+       never a slot that was not written. ``slot_busy`` is exact. An
+       untaken payload stays unchanged, or is replaced by another VC's head
+       after 8 cycles on the port, when the replaced VC was not ready and
+       the new one was.
+     - k-induction, unbounded (induction over 10 steps)
+     - The region sizes are fixed for a run (any split of at most
+       ``RX_DEPTH``, empty regions included), because they change only on
+       leaving DISABLED. No write comes in the first cycle out of reset,
+       when the region bases are loading. Writes go only to free slots in
+       range, as the receive check guarantees. Reset and flush are free.
+   * - ``rpl_rxbuf`` (progress)
+     - ``olv_rpl_rxbuf``, ``RX_DEPTH`` 8
+     - A VC whose head slot is written and whose ready is high at least
+       once in every 8 cycles transfers within 10 × ``NUM_VC`` cycles.
+     - PDR, unbounded
+     - As above. **Fails**, see below.
+   * - ``rpl_rxbuf`` (bound)
+     - ``olv_rpl_rxbuf``, ``RX_DEPTH`` 4
+     - The same VC transfers within 23 cycles.
+     - PDR, unbounded
+     - As above, and regions of at most 4 slots in all.
+   * - ``rpl_replay``
+     - ``olv_rpl_replay``, ``REPLAY_DEPTH`` 8
+     - The unacknowledged count equals ``next_seq`` minus the oldest
+       number and never exceeds ``REPLAY_DEPTH``. During a run, the run
+       pointer comes before the run end, which is at or before
+       ``next_seq``, all as offsets from the oldest flit. The RAM is never
+       read and written in one cycle. A presented replay flit carries the
+       payload, VC and slot last written for its sequence number.
+     - k-induction, unbounded (induction over 4 steps)
+     - The transmit unit, which is assumed to load a new DATA flit only with
+       the window open and no replay pending, and to take the replay flit
+       only when presented. The peer's ACK and NAK fields, the timers and
+       the link are free. The retry count and the retraining request are
+       left to the checker.
+   * - ``rpl_link``
+     - ``olv_rpl_link``, peer regions of up to 8 slots
+     - Per VC, the slots in flight never exceed the peer's region size, the
+       slot given to a new DATA flit is inside the region and not in
+       flight, and an accepted credit return frees only slots in flight,
+       counted from the peer's head in slot order.
+     - k-induction, unbounded (induction over 4 steps)
+     - The peer's sizes above 256, which the unit takes as 256. The
+       receive check is assumed to hand over an INIT only outside DISABLED
+       and header fields only with ``rx_enable``, and the transmit unit to
+       load DATA only for a VC with credit. Returns, timers and the quiesce
+       request are free. The INIT exchange, the ACK schedule, the credit
+       return turns and the quiesce acknowledgement are left to the checker.
+   * - ``rpl_seq``
+     - ``olv_rpl_seq``, full window of 256 numbers
+     - The acknowledgement moves by at most 8 and only over numbers whose
+       bit was set, and never over a number that was not written since it
+       last passed it. The next unseen number stays within 256 of the
+       acknowledgement, no bit is set outside [*a*, *n*), and the pending
+       NAK range stays inside [*a*, *n*].
+     - bounded, 10 cycles from reset (abc ``bmc3``)
+     - The receive check is assumed to write only a new number and to raise
+       at most one of its strobes at a time, and the transmit unit to send a
+       NAK only while one is pending. The unit fixes its window at 256, so
+       it can't be reduced. The proof is bounded, see below.
+
+Every proof has a cover task beside it (a switch, a wrap of a region, a
+one-slot region, a long wait, a replayed flit taken with the window full, a
+NAK merged into a run, the replay timer, a return of two slots from a moved
+head, a credit error and so on). With three proofs at a time (``make formal
+JOBS=3``) the whole target took 3 minutes 19 seconds, most of it in the
+Olivares-LPM's committed-bound proof (187 s). The Olivares-RPL jobs took
+from 2 to 91 seconds each, the longest being the sequence tracker's bounded
+proof.
+
+The progress proof fails. The solver's counterexample: VC 1's consumer
+stalls with its payload presented from cycle *t* + 1, and VC 0's payload
+reaches its head at *t*, the cycle that VC 1 was read. VC 0's ready is
+high at *t* + 7, one cycle before VC 1's hold ends, and next at *t* + 15,
+where the switch is made, so VC 0 is presented from *t* + 16 and transfers
+at its next ready, *t* + 23. That is 23 cycles against the interface
+specification's 10 × ``NUM_VC`` = 20. Both readys are fixed patterns (VC 0
+high every 8 cycles, VC 1 low), so a legal consumer can produce them. The
+bound proof shows that 23 is the worst case at ``NUM_VC`` 2 and
+``RX_DEPTH`` 4, and the same proof with 22 finds a counterexample. ``NUM_VC`` 3 and 4 were not run. The failing job
+stays in the list and fails ``make formal`` until the design or the
+specification changes.
+
+The sequence tracker's proof is only bounded. Its properties hold for
+every bit of the window only together, and no unbounded engine decided
+them. k-induction with yices, bitwuzla and boolector at depths 1 to 3 and
+PDR ran for 3 to 12 minutes each without a result. With the
+acknowledgement's low 8 bits fixed in the step's first cycle, one k-induction
+step took about 90 seconds, so the 256 cases of a split would not fit in
+``make formal``. Ten cycles from reset reach every number of the first
+window, but not a wrap of the sequence numbers, which the unit bench covers.
+
 Not covered yet
 ---------------
 
 Line and branch coverage of the Olivares-RPL RTL is not measured, and its
-checkers' cover points are not counted by ``make coverage``. No property is
-proved formally. The RAM macro mappings, the synthesized netlist and the
-layout are not simulated or checked.
+checkers' cover points are not counted by ``make coverage``. The receive
+check, the transmit unit, the register file and the top are not proved
+formally. The RAM macro mappings, the synthesized netlist and the layout are
+not simulated or checked.

@@ -291,7 +291,11 @@ a Python flit-channel model and in unit benches (see `doc/rpl_test_plan.rst`).
 
 The INIT exchange, selective replay with lost, corrupt and dropped flits,
 lost ACK and NAK flits, the retry limit and the credit refresh are
-model-checked in Murphi (`make model`, outside CI).
+model-checked in Murphi (`make model`, outside CI). The receive buffer, the
+replay buffer and the link control's credits are proved with SymbiYosys at
+small sizes, and the sequence tracker for 10 cycles from reset (`make
+formal`). Each proved property also runs as a concurrent assertion in every
+simulation.
 
 ### Integration notes
 
@@ -332,8 +336,10 @@ values.
 | Lost tail without a drop report, presentation to delivery | 3*L* + 2 × `ACK_DELAY` + 24 = 104 cycles | 73 cycles | `make test` |
 | INIT, both ends enabled, to `tl_up` at both | `INIT_INTERVAL` + 2*L* + 8 = 104 cycles | 57 to 89 cycles | `make test` |
 | Receive VC progress beside a stalled VC | 10 × `NUM_VC` = 20 cycles | 11 cycles | `make test` |
+| Receive VC progress, worst case over consumers ready once in every 8 cycles (`NUM_VC` 2, `RX_DEPTH` 4) | 10 × `NUM_VC` = 20 cycles | 23 cycles (the proved worst case), not met (see Known issues) | `make formal` |
 | Self-checking tests, pair bench and unit benches | all pass | 341 passed, 0 failed, none marked known (51 runs) | `make test` |
 | Self-checking tests, stack bench | all pass | 29 passed, 0 failed (14 runs, all at full width) | `make test` |
+| Formal proofs of Olivares-RPL | every one passes | 9 of 10 jobs pass: 3 k-induction proofs, 1 PDR proof, 1 proof bounded to 10 cycles and 4 cover tasks, and `rpl_rxbuf_progress` fails | `make formal` |
 | Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent (m43, m45), 2 waived (m41, m60) | `make mutants` |
 
 Synthesis per unit (`make synth-rpl`, ASAP7 RVT, slow corner):
@@ -378,16 +384,24 @@ and every stack run is full width.
 
 ### Known issues
 
-- Line and branch coverage, formal proofs, layout, equivalence and
-  gate-level checks of Olivares-RPL are not done. `make coverage` and
-  `make formal` cover Olivares-LPM only.
+- Line and branch coverage, layout, equivalence and gate-level checks of
+  Olivares-RPL are not done, and `make coverage` covers Olivares-LPM only.
+  `make formal` proves four units alone at small sizes. The receive check,
+  the transmit unit, the register file and the top are not proved, and the
+  sequence tracker's proof is bounded to 10 cycles from reset, because no
+  unbounded engine decided it (Olivares-RPL test plan, section Formal).
 - The RAM macro mappings read the last read address again in every idle
   cycle to hold their data, which narrows the wrappers' contract (design
   description, RAM wrappers). They have not been simulated, since the
   platform has no models of the macros.
-- The receive switching bound of 10 × `NUM_VC` cycles is argued for
-  consumers whose ready is high at least once in every 8 cycles and tested
-  with periodic patterns. It is not proved.
+- The receive switching bound of 10 × `NUM_VC` cycles is not met. The
+  proof `rpl_rxbuf_progress` finds a VC whose ready is high once in every
+  8 cycles and whose payload waits 23 cycles at `NUM_VC` 2, against 20: its
+  ready comes one cycle before another VC's 8-cycle hold ends, and the
+  switch then waits for its next ready. `rpl_rxbuf_bound` proves 23 the
+  worst case at `NUM_VC` 2 (`RX_DEPTH` 4). `NUM_VC` 3 and 4 were not run.
+  The failing proof fails `make formal`, and the checker's `a_progress`
+  asserts the specified bound in every simulation.
 - The NAK-timeout rule for an idle link (design review, R11) is checked
   only by the sequence tracker's bench against its model, without a
   directed case.
