@@ -1,4 +1,4 @@
-// Formal harness of the receive buffer: NUM_VC 2, 8-bit payload, RX_DEPTH 32 (8 and 4 for the switching bound)
+// Formal harness of the receive buffer: NUM_VC 2 (4 for one bound), 8-bit payload, RX_DEPTH 32 (8 and 4 for the switching bound)
 
 `include "olv_rpl_defs.vh"
 
