@@ -199,6 +199,11 @@ the rest, and these are not repeated in the checkers.
        once in every 8 cycles transfers within 10 × ``NUM_VC`` cycles.
      - PDR, unbounded
      - As above. **Fails**, see below.
+   * - ``rpl_rxbuf`` (progress_vc4)
+     - ``olv_rpl_rxbuf``, ``NUM_VC`` 4, ``RX_DEPTH`` 4
+     - The same property at ``NUM_VC`` 4, within 40 cycles.
+     - PDR, unbounded
+     - As above. **Fails**, see below.
    * - ``rpl_rxbuf`` (bound)
      - ``olv_rpl_rxbuf``, ``RX_DEPTH`` 4
      - The same VC transfers within 23 cycles.
@@ -248,10 +253,10 @@ Every proof has a cover task beside it (a switch, a wrap of a region, a
 one-slot region, a long wait, a replayed flit taken with the window full, a
 NAK merged into a run, the replay timer, a return of two slots from a moved
 head, a credit error and so on). With three proofs at a time (``make formal
-JOBS=3``) the whole target took 3 minutes 19 seconds, most of it in the
-Olivares-LPM's committed-bound proof (187 s). The Olivares-RPL jobs took
-from 2 to 91 seconds each, the longest being the sequence tracker's bounded
-proof.
+JOBS=3``) the whole target took 2 minutes 22 seconds on a shared machine,
+most of it in the Olivares-LPM's committed-bound proof (134 s). The
+Olivares-RPL jobs took from 1 to 68 seconds each, the longest being the
+sequence tracker's bounded proof.
 
 The progress proof fails. The solver's counterexample: VC 1's consumer
 stalls with its payload presented from cycle *t* + 1, and VC 0's payload
@@ -262,9 +267,16 @@ at its next ready, *t* + 23. That is 23 cycles against the interface
 specification's 10 × ``NUM_VC`` = 20. Both readys are fixed patterns (VC 0
 high every 8 cycles, VC 1 low), so a legal consumer can produce them. The
 bound proof shows that 23 is the worst case at ``NUM_VC`` 2 and
-``RX_DEPTH`` 4, and the same proof with 22 finds a counterexample. ``NUM_VC`` 3 and 4 were not run. The failing job
-stays in the list and fails ``make formal`` until the design or the
-specification changes.
+``RX_DEPTH`` 4, and the same proof with 22 finds a counterexample.
+
+At ``NUM_VC`` 4 the proof fails too. In its counterexample the waiting
+VC's ready comes either inside the hold of the presented payload or in the
+same cycle as the ready of a VC that the turn prefers at the switch, and
+with bounds of 50 and 62 set by hand the same harness still finds waits
+beyond them (63 cycles or more, where its counter stops). Whether a VC can
+be passed over for ever was not settled, and ``NUM_VC`` 3 was not run. Both
+failing jobs stay in the list and fail ``make formal`` until the design or
+the specification changes.
 
 The sequence tracker's proof is only bounded. Its properties hold for
 every bit of the window only together, and no unbounded engine decided
