@@ -272,8 +272,8 @@ bound proof shows that 23 is the worst case at ``NUM_VC`` 2 and
 At ``NUM_VC`` 4 the proof fails too. In its counterexample the waiting
 VC's ready comes either inside the hold of the presented payload or in the
 same cycle as the ready of a VC that the turn prefers at the switch, and
-with bounds of 50 and 62 set by hand the same harness still finds waits
-beyond them (63 cycles or more, where its counter stops). Run by hand at
+with bounds of 50, 62 and (with a wider wait counter) 100 set by hand the
+same harness still finds waits beyond them. Run by hand at
 ``NUM_VC`` 3, the harness finds waits beyond 30 and beyond 62 cycles in the
 same way. Whether a VC can be passed over for ever was not settled. Both
 failing jobs stay in the list and fail ``make formal`` until the design or

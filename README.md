@@ -400,8 +400,8 @@ and every stack run is full width.
   ready comes one cycle before another VC's 8-cycle hold ends, and the
   switch then waits for its next ready. `rpl_rxbuf_bound` proves 23 the
   worst case at `NUM_VC` 2 (`RX_DEPTH` 4). At `NUM_VC` 4,
-  `rpl_rxbuf_progress_vc4` finds waits beyond 40 cycles, and by hand of 63
-  cycles or more, where a VC's ready keeps meeting another VC's hold or a
+  `rpl_rxbuf_progress_vc4` finds waits beyond 40 cycles, and by hand beyond
+  100 cycles, where a VC's ready keeps meeting another VC's hold or a
   VC that the turn prefers, and `NUM_VC` 3 behaves alike (run by hand).
   Whether a VC can be passed over for ever was not settled. Both failing proofs fail `make formal`, and the checker's
   `a_progress` asserts the specified bound in every simulation.
