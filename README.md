@@ -403,8 +403,9 @@ and every stack run is full width.
   `rpl_rxbuf_progress_vc4` finds waits beyond 40 cycles, and by hand beyond
   100 cycles, where a VC's ready keeps meeting another VC's hold or a
   VC that the turn prefers, and `NUM_VC` 3 behaves alike (run by hand).
-  Whether a VC can be passed over for ever was not settled. Both failing proofs fail `make formal`, and the checker's
-  `a_progress` asserts the specified bound in every simulation.
+  Whether a VC can be passed over for ever was not settled. Both failing
+  proofs fail `make formal`, and the checker's `a_progress` asserts the
+  specified bound in every simulation.
 - The NAK-timeout rule for an idle link (design review, R11) is checked
   only by the sequence tracker's bench against its model, without a
   directed case.
