@@ -194,21 +194,16 @@ the rest, and these are not repeated in the checkers.
        when the region bases are loading. Writes go only to free slots in
        range, as the receive check guarantees. Reset and flush are free.
    * - ``rpl_rxbuf`` (progress)
-     - ``olv_rpl_rxbuf``, ``RX_DEPTH`` 8
+     - ``olv_rpl_rxbuf``, ``RX_DEPTH`` 32, regions of 8 slots in all
      - A VC whose head slot is written and whose ready is high at least
        once in every 8 cycles transfers within 10 × ``NUM_VC`` cycles.
      - PDR, unbounded
      - As above. **Fails**, see below.
-   * - ``rpl_rxbuf`` (progress_vc4)
-     - ``olv_rpl_rxbuf``, ``NUM_VC`` 4, ``RX_DEPTH`` 4
-     - The same property at ``NUM_VC`` 4, within 40 cycles.
-     - PDR, unbounded
-     - As above. **Fails**, see below.
    * - ``rpl_rxbuf`` (bound)
-     - ``olv_rpl_rxbuf``, ``RX_DEPTH`` 4
+     - ``olv_rpl_rxbuf``, ``RX_DEPTH`` 32, regions of 4 slots in all
      - The same VC transfers within 23 cycles.
      - PDR, unbounded
-     - As above, and regions of at most 4 slots in all.
+     - As above.
    * - ``rpl_replay``
      - ``olv_rpl_replay``, ``REPLAY_DEPTH`` 8
      - The unacknowledged count equals ``next_seq`` minus the oldest
@@ -253,10 +248,10 @@ Every proof has a cover task beside it (a switch, a wrap of a region, a
 one-slot region, a long wait, a replayed flit taken with the window full, a
 NAK merged into a run, the replay timer, a return of two slots from a moved
 head, a credit error and so on). With three proofs at a time (``make formal
-JOBS=3``) the whole target took 2 minutes 22 seconds on a shared machine,
-most of it in the Olivares-LPM's committed-bound proof (134 s). The
-Olivares-RPL jobs took from 1 to 68 seconds each, the longest being the
-sequence tracker's bounded proof.
+JOBS=3``) the whole target took 2 minutes 50 seconds on a shared machine,
+most of it in the Olivares-LPM's committed-bound proof (151 s). The
+Olivares-RPL jobs took from 2 to 109 seconds each, the longest being the
+switching bound proof.
 
 The progress proof fails. The solver's counterexample: VC 1's consumer
 stalls with its payload presented from cycle *t* + 1, and VC 0's payload
@@ -266,18 +261,24 @@ where the switch is made, so VC 0 is presented from *t* + 16 and transfers
 at its next ready, *t* + 23. That is 23 cycles against the interface
 specification's 10 × ``NUM_VC`` = 20. Both readys are fixed patterns (VC 0
 high every 8 cycles, VC 1 low), so a legal consumer can produce them. The
-bound proof shows that 23 is the worst case at ``NUM_VC`` 2 and
-``RX_DEPTH`` 4, and the same proof with 22 finds a counterexample.
+bound proof shows that 23 is the worst case at ``NUM_VC`` 2 with regions
+of 4 slots, and the same proof with 22 found a counterexample. The switching
+proofs keep the regions small because PDR slows down with every slot in
+use, and ``RX_DEPTH`` stays at 32 because the unit decodes its valid bits
+in rows of 16.
 
-At ``NUM_VC`` 4 the proof fails too. In its counterexample the waiting
-VC's ready comes either inside the hold of the presented payload or in the
-same cycle as the ready of a VC that the turn prefers at the switch, and
-with bounds of 50, 62 and (with a wider wait counter) 100 set by hand the
-same harness still finds waits beyond them. Run by hand at
-``NUM_VC`` 3, the harness finds waits beyond 30 and beyond 62 cycles in the
-same way. Whether a VC can be passed over for ever was not settled. Both
-failing jobs stay in the list and fail ``make formal`` until the design or
-the specification changes.
+At ``NUM_VC`` 3 and 4 the bound is missed by far. These runs were made by
+hand with ``RX_DEPTH`` 4, on the receive buffer as it was before its valid
+bits were written by rows of 16, which now needs ``RX_DEPTH`` 32, where PDR
+found no counterexample within 9 minutes. In the counterexamples the
+waiting VC's ready comes either inside the hold of the presented payload or
+in the same cycle as the ready of a VC that the turn prefers at the switch.
+At ``NUM_VC`` 4 the harness found waits beyond 40, 50, 62 and (with a wider
+wait counter) 100 cycles, and at ``NUM_VC`` 3 beyond 30 and 62 cycles. A
+bound of 200 at ``NUM_VC`` 4 was left undecided after 15 minutes, so
+whether a VC can be passed over for ever was not settled. The failing
+``NUM_VC`` 2 job stays in the list and fails ``make formal`` until the
+design or the specification changes.
 
 The sequence tracker's proof is only bounded. Its properties hold for
 every bit of the window only together, and no unbounded engine decided

@@ -1,4 +1,4 @@
-// Formal harness of the receive buffer: NUM_VC 2 (4 for one bound), 8-bit payload, RX_DEPTH 32 (8 and 4 for the switching bound)
+// Formal harness of the receive buffer: NUM_VC 2, 8-bit payload, RX_DEPTH 32, regions of 8 or 4 slots in all for the switching bound
 
 `include "olv_rpl_defs.vh"
 
@@ -81,7 +81,11 @@ module rpl_rxbuf #(
 
   always @(*) begin
     if (started) assume (local_size == last_size);
+`ifdef REGION_CAP
+    assume (size_sum <= `REGION_CAP);
+`else
     assume (size_sum <= RX_DEPTH);
+`endif
   end
 
   // size of a VC's region

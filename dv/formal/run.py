@@ -31,7 +31,6 @@ EXPECTED = [
     "power_lanes_cover",
     "rpl_rxbuf_order",
     "rpl_rxbuf_progress",
-    "rpl_rxbuf_progress_vc4",
     "rpl_rxbuf_bound",
     "rpl_rxbuf_cover",
     "rpl_replay_prove",

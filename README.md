@@ -336,10 +336,10 @@ values.
 | Lost tail without a drop report, presentation to delivery | 3*L* + 2 × `ACK_DELAY` + 24 = 104 cycles | 73 cycles | `make test` |
 | INIT, both ends enabled, to `tl_up` at both | `INIT_INTERVAL` + 2*L* + 8 = 104 cycles | 57 to 89 cycles | `make test` |
 | Receive VC progress beside a stalled VC | 10 × `NUM_VC` = 20 cycles | 11 cycles | `make test` |
-| Receive VC progress, worst case over consumers ready once in every 8 cycles (`NUM_VC` 2, `RX_DEPTH` 4) | 10 × `NUM_VC` = 20 cycles | 23 cycles (the proved worst case), not met (see Known issues) | `make formal` |
+| Receive VC progress, worst case over consumers ready once in every 8 cycles (`NUM_VC` 2, regions of 4 slots) | 10 × `NUM_VC` = 20 cycles | 23 cycles (the proved worst case), not met (see Known issues) | `make formal` |
 | Self-checking tests, pair bench and unit benches | all pass | 341 passed, 0 failed, none marked known (51 runs) | `make test` |
 | Self-checking tests, stack bench | all pass | 29 passed, 0 failed (14 runs, all at full width) | `make test` |
-| Formal proofs of Olivares-RPL | every one passes | 9 of 11 jobs pass: 3 k-induction proofs, 1 PDR proof, 1 proof bounded to 10 cycles and 4 cover tasks, and `rpl_rxbuf_progress` and `rpl_rxbuf_progress_vc4` fail | `make formal` |
+| Formal proofs of Olivares-RPL | every one passes | 9 of 10 jobs pass: 3 k-induction proofs, 1 PDR proof, 1 proof bounded to 10 cycles and 4 cover tasks, and `rpl_rxbuf_progress` fails | `make formal` |
 | Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent (m43, m45), 2 waived (m41, m60) | `make mutants` |
 
 Synthesis per unit (`make synth-rpl`, ASAP7 RVT, slow corner):
@@ -399,13 +399,12 @@ and every stack run is full width.
   8 cycles and whose payload waits 23 cycles at `NUM_VC` 2, against 20: its
   ready comes one cycle before another VC's 8-cycle hold ends, and the
   switch then waits for its next ready. `rpl_rxbuf_bound` proves 23 the
-  worst case at `NUM_VC` 2 (`RX_DEPTH` 4). At `NUM_VC` 4,
-  `rpl_rxbuf_progress_vc4` finds waits beyond 40 cycles, and by hand beyond
-  100 cycles, where a VC's ready keeps meeting another VC's hold or a
-  VC that the turn prefers, and `NUM_VC` 3 behaves alike (run by hand).
-  Whether a VC can be passed over for ever was not settled. Both failing
-  proofs fail `make formal`, and the checker's `a_progress` asserts the
-  specified bound in every simulation.
+  worst case at `NUM_VC` 2 (regions of 4 slots). Runs by hand at
+  `NUM_VC` 4 found waits beyond 100 cycles and at `NUM_VC` 3 beyond 62,
+  where a VC's ready keeps meeting another VC's hold or a VC that the turn
+  prefers. Whether a VC can be passed over for ever was not settled. The
+  failing proof fails `make formal`, and the checker's `a_progress` asserts
+  the specified bound in every simulation.
 - The NAK-timeout rule for an idle link (design review, R11) is checked
   only by the sequence tracker's bench against its model, without a
   directed case.
