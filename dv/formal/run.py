@@ -29,11 +29,24 @@ EXPECTED = [
     "power_lanes_withdraw",
     "power_lanes_committed",
     "power_lanes_cover",
+    "rpl_rxbuf_order",
+    "rpl_rxbuf_progress",
+    "rpl_rxbuf_bound",
+    "rpl_rxbuf_cover",
+    "rpl_replay_prove",
+    "rpl_replay_cover",
+    "rpl_link_prove",
+    "rpl_link_cover",
+    "rpl_seq_bmc",
+    "rpl_seq_cover",
 ]
 
 # Proofs that fail on a fault handed to the design, listed as known issues.
 # Their failure is reported but does not fail the run.
-KNOWN = {}
+KNOWN = {
+    "rpl_rxbuf_progress": "receive switching bound of 10 x NUM_VC missed at NUM_VC 2, "
+    "23 cycles proved by rpl_rxbuf_bound (README, known issues)",
+}
 
 TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2"]
 

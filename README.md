@@ -291,7 +291,11 @@ a Python flit-channel model and in unit benches (see `doc/rpl_test_plan.rst`).
 
 The INIT exchange, selective replay with lost, corrupt and dropped flits,
 lost ACK and NAK flits, the retry limit and the credit refresh are
-model-checked in Murphi (`make model`, outside CI).
+model-checked in Murphi (`make model`, outside CI). The receive buffer, the
+replay buffer and the link control's credits are proved with SymbiYosys at
+small sizes, and the sequence tracker for 10 cycles from reset (`make
+formal`). Each proved property also runs as a concurrent assertion in every
+simulation.
 
 ### Integration notes
 
@@ -332,8 +336,10 @@ values.
 | Lost tail without a drop report, presentation to delivery | 3*L* + 2 × `ACK_DELAY` + 24 = 104 cycles | 73 cycles | `make test` |
 | INIT, both ends enabled, to `tl_up` at both | `INIT_INTERVAL` + 2*L* + 8 = 104 cycles | 57 to 89 cycles | `make test` |
 | Receive VC progress beside a stalled VC | 10 × `NUM_VC` = 20 cycles | 11 cycles | `make test` |
+| Receive VC progress, worst case over consumers ready once in every 8 cycles (`NUM_VC` 2, regions of 4 slots) | 10 × `NUM_VC` = 20 cycles | 23 cycles (the proved worst case), not met (see Known issues) | `make formal` |
 | Self-checking tests, pair bench and unit benches | all pass | 648 passed, 0 failed, none marked known (86 runs, four on the RAM macro mappings) | `make test` |
 | Self-checking tests, stack bench | all pass | 31 passed, 0 failed (15 runs, all at full width, one on the RAM macro mappings) | `make test` |
+| Formal proofs of Olivares-RPL | every one passes | 9 of 10 jobs pass: 3 k-induction proofs, 1 PDR proof, 1 proof bounded to 10 cycles and 4 cover tasks, and `rpl_rxbuf_progress` fails | `make formal` |
 | Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent (m43, m45), 2 waived (m41, m60) | `make mutants` |
 | Setup WNS and TNS at WC, BC | 0 ps or more | +300.6 ps and 0 ps at WC, +481.0 ps and 0 ps at BC | `make pnr` |
 | Hold WNS at WC, BC | 0 ps or more | +59.5 ps at WC, +35.4 ps at BC | `make pnr` |
@@ -447,8 +453,10 @@ and every stack run is full width.
 
 ### Known issues
 
-- Line and branch coverage and formal proofs of Olivares-RPL are not done.
-  `make coverage` and `make formal` cover Olivares-LPM only.
+- `make formal` proves four units of Olivares-RPL alone at small sizes. The receive check,
+  the transmit unit, the register file and the top are not proved, and the
+  sequence tracker's proof is bounded to 10 cycles from reset, because no
+  unbounded engine decided it (Olivares-RPL test plan, section Formal).
 - The gate-level checks of Olivares-RPL (`make pnr-rpl-gate`,
   `make pnr-rpl-xstart`) run on the synthesized netlist only, and their
   pair test is one test case. On a copy of either RAM mapping that reads
@@ -482,11 +490,18 @@ and every stack run is full width.
   the layer in two states, where an unknown read word becomes a drawn
   value. A copy of the one-port mapping without the re-read failed
   `test_rpl_traffic` (`random_faults`), and a copy of the two-port mapping
-  failed the traffic, replay and stack runs of the shipped build.
-- The receive switching bound of 10 × `NUM_VC` cycles is argued for
-  consumers whose ready is high at least once in every 8 cycles and tested
-  with periodic patterns. It is not proved.
-- Taken out of a copy of the Murphi model, five protection rules leave the
+  failed the traffic, replay and stack runs of the shipped build.- The receive switching bound of 10 × `NUM_VC` cycles is not met. The
+  proof `rpl_rxbuf_progress` finds a VC whose ready is high once in every
+  8 cycles and whose payload waits 23 cycles at `NUM_VC` 2, against 20: its
+  ready comes one cycle before another VC's 8-cycle hold ends, and the
+  switch then waits for its next ready. `rpl_rxbuf_bound` proves 23 the
+  worst case at `NUM_VC` 2 (regions of 4 slots). Runs by hand at
+  `NUM_VC` 4 found waits beyond 100 cycles and at `NUM_VC` 3 beyond 62,
+  where a VC's ready keeps meeting another VC's hold or a VC that the turn
+  prefers. Whether a VC can be passed over for ever was not settled. The
+  failing proof stays in `make formal`, marked known, so its failure is
+  reported without failing the target, and the checker's `a_progress`
+  asserts the specified bound in every simulation.- Taken out of a copy of the Murphi model, five protection rules leave the
   copy passing (NAK from the next unseen number, the idle-sender ACK, the
   replay on link-up, the coalesced NAK range, the retry count cleared on
   link-up and on the request) and so does the replay timer. They shorten
