@@ -375,7 +375,8 @@ At ``NUM_VC`` 4 the harness found waits beyond 40, 50, 62 and (with a wider
 wait counter) 100 cycles, and at ``NUM_VC`` 3 beyond 30 and 62 cycles. A
 bound of 200 at ``NUM_VC`` 4 was left undecided after 15 minutes, so
 whether a VC can be passed over for ever was not settled. The failing
-``NUM_VC`` 2 job stays in the list and fails ``make formal`` until the
+``NUM_VC`` 2 job stays in the list, marked known in ``dv/formal/run.py``,
+so its failure is reported without failing ``make formal``, until the
 design or the specification changes.
 
 The sequence tracker's proof is only bounded. Its properties hold for
