@@ -798,8 +798,8 @@ Values in parentheses are reset values.
    * - 0x000
      - ``ID``
      - RO
-     - 31:16 block code 0x5250, 15:8 major release (0), 7:0 minor release
-       (1), so it reads 0x52500001
+     - 31:16 block code 0x5250, 15:8 major release (1), 7:0 minor release
+       (0), so release 1.0 reads 0x52500100
    * - 0x004
      - ``CAP``
      - RO

@@ -85,8 +85,8 @@
 `define OLV_RPL_A_CNT_NAK_TIMEOUT 12'h0A8
 `define OLV_RPL_A_CNT_REFRESH 12'h0AC
 
-// ID register: block code "RP", release 0.1
-`define OLV_RPL_ID_VALUE 32'h5250_0001
+// ID register: block code "RP", release 1.0
+`define OLV_RPL_ID_VALUE 32'h5250_0100
 
 // interrupt status bits
 `define OLV_RPL_IRQ_W 8

@@ -227,7 +227,7 @@ and synthesis all take. Read a list with `-f` from the repository root.
 
 ## Olivares-RPL
 
-Not released. The `ID` register reads 0x52500001 (release 0.1).
+Release 1.0. The `ID` register reads 0x52500100.
 
 Olivares-RPL is the flit CRC, selective-replay and credit-flow-control layer
 of one port. It sits between the transaction layer and one Olivares-LPM, on
