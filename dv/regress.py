@@ -35,6 +35,7 @@ BUILDS = {
 PAIR_TOPS = {"lpm": "olv_lpm_pair_tb", "rpl": "olv_rpl_pair_tb", "stack": "olv_stack_tb"}
 DESIGN_TOPS = {"lpm": "olv_lpm", "rpl": "olv_rpl", "stack": "olv_port_tb"}
 BLOCKS = {"lpm": ["lpm"], "rpl": ["rpl"], "stack": ["lpm", "rpl"]}
+BLOCK_NAMES = {"lpm": "Olivares-LPM", "rpl": "Olivares-RPL"}
 
 TARGET = 90.0
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage_exclusions.txt")
@@ -350,17 +351,30 @@ def summary(runs, out_dir, coverage):
 # coverage
 
 def read_exclusions():
-    """Lines 'FILE LINE reason' left out of the count."""
+    """Lines left out of the count, as {(file, line): reason}. A line reads
+    'FILE LINE reason' or 'FILE "TEXT" reason', where TEXT must be found on
+    exactly one line of the file, so that the exclusion follows its code when
+    lines move."""
     excluded = {}
-    if os.path.exists(EXCLUSIONS):
-        with open(EXCLUSIONS) as handle:
-            for number, line in enumerate(handle, 1):
-                text = line.split("#", 1)[0].strip()
-                if text:
-                    fields = text.split(None, 2)
-                    if len(fields) < 3 or not fields[1].isdigit():
-                        raise ValueError("coverage_exclusions.txt:%d: expected FILE LINE reason" % number)
-                    excluded[(fields[0], int(fields[1]))] = fields[2]
+    if not os.path.exists(EXCLUSIONS):
+        return excluded
+    with open(EXCLUSIONS) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = re.fullmatch(r'(\S+)\s+(?:(\d+)|"([^"]+)")\s+(\S.*)', text)
+            if not match:
+                raise ValueError('coverage_exclusions.txt:%d: expected FILE LINE reason or FILE "TEXT" reason' % number)
+            path, line_number, snippet, reason = match.groups()
+            if snippet is not None:
+                with open(os.path.join(ROOT, path)) as source:
+                    found = [index for index, source_line in enumerate(source, 1) if snippet in source_line]
+                if len(found) != 1:
+                    raise ValueError('coverage_exclusions.txt:%d: "%s" is on %d lines of %s, not on one'
+                                     % (number, snippet, len(found), path))
+                line_number = found[0]
+            excluded[(path, int(line_number))] = reason
     return excluded
 
 
@@ -388,10 +402,10 @@ def coverage_points(merged):
     return points
 
 
-def sva_covers():
-    """Every labelled 'cover property' of the checkers, as (file, line, label)."""
+def sva_covers(block):
+    """Every 'cover property' of the block's checkers, as (file, line, label)."""
     found = []
-    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "checkers", "olv_lpm_*.sv"))):
+    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "checkers", "olv_%s_*.sv" % block))):
         with open(path) as handle:
             text = re.sub(r"//[^\n]*", "", handle.read())
         for match in re.finditer(r"(?:(\w+)\s*:\s*)?\b(cover)\s+property\b", text):
@@ -400,17 +414,20 @@ def sva_covers():
     return found
 
 
-def python_covers():
-    """Every bench.cover call of the Python testbench, as (file, line, name
-    pattern): a formatted name matches any text in place of its fields."""
+def python_covers(block):
+    """Every bench.cover call of the block's testbenches, as (file, line,
+    name, pattern): a formatted name matches any text in place of its
+    fields. A file is Olivares-RPL's when its name or its bench folder
+    begins with rpl_."""
     found = []
     call = re.compile(r"\bbench\.cover\(\s*(['\"])(.*?)\1")
-    paths = glob.glob(os.path.join(ROOT, "dv", "env", "olv_*.py")) + glob.glob(os.path.join(ROOT, "dv", "tests", "*.py"))
+    paths = glob.glob(os.path.join(ROOT, "dv", "env", "*.py")) + glob.glob(os.path.join(ROOT, "dv", "tests", "*.py"))
     paths += glob.glob(os.path.join(ROOT, "dv", "unit", "*", "*.py"))
-    # Olivares-RPL's cover points join the coverage target with the block
-    paths = [path for path in paths if not re.search(r"(^|_)rpl_", os.path.basename(path))
-             and not os.path.basename(os.path.dirname(path)).startswith("rpl_")]
     for path in sorted(paths):
+        rpl = bool(re.match(r"(test_)?rpl_", os.path.basename(path))) or \
+            os.path.basename(os.path.dirname(path)).startswith("rpl_")
+        if rpl != (block == "rpl"):
+            continue
         with open(path) as handle:
             for number, line in enumerate(handle, 1):
                 for match in call.finditer(line):
@@ -427,29 +444,13 @@ def cell(hit, total):
     return "%d/%d %5.1f%%" % (hit, total, 100.0 * hit / total if total else 100.0)
 
 
-def coverage_report(runs, out_dir):
-    """Merges the runs' coverage, writes coverage.txt and returns whether
-    every target is met."""
-    data = [os.path.join(out_dir, run.name, "coverage.dat") for run in runs]
-    data = [path for path in data if os.path.exists(path)]
-    lines = []
-    if not data:
-        print("FAIL  no coverage data written")
-        return False
-    merged = os.path.join(out_dir, "merged.dat")
-    subprocess.run(["verilator_coverage", "--write", merged] + data, check=True)
-    subprocess.run(["verilator_coverage", "--annotate", os.path.join(out_dir, "annotated"), merged],
-                   check=True, stdout=subprocess.DEVNULL)
-    points = coverage_points(merged)
-    excluded = read_exclusions()
-    met = True
-
-    # lines and branches per RTL file: a line is reached when a reached
-    # block holds it, a branch is one arm of an if or case
+def file_table(points, block, excluded, used):
+    """Report lines of the line and branch count of the block's RTL files,
+    and whether both targets are met. A line is reached when a reached
+    block holds it, a branch is one arm of an if or case."""
     table = {}
-    used = set()
     for (path, line, column, page, comment), (hits, lines_held) in points.items():
-        if not re.fullmatch(r"rtl/olv_lpm\w*\.v", path) or page not in ("v_line", "v_branch"):
+        if not re.fullmatch(r"rtl/olv_%s\w*\.v" % block, path) or page not in ("v_line", "v_branch"):
             continue
         entry = table.setdefault(path, {"v_line": {}, "v_branch": {}})
         if page == "v_line":
@@ -467,8 +468,10 @@ def coverage_report(runs, out_dir):
             marks = entry[page]
             entry[page] = [sum(marks.values()), len(marks),
                            {place if page == "v_line" else place[0] for place, hit in marks.items() if not hit}]
+
+    met = True
+    lines = ["%-28s %16s %16s" % ("file", "lines", "branches")]
     totals = {"v_line": [0, 0], "v_branch": [0, 0]}
-    lines.append("%-28s %16s %16s" % ("file", "lines", "branches"))
     for path in sorted(table):
         for page in totals:
             totals[page][0] += table[path][page][0]
@@ -486,21 +489,27 @@ def coverage_report(runs, out_dir):
             if total and 100.0 * hit < TARGET * total:
                 lines.append("below %.0f %%: %s %s, not reached at %s" % (TARGET, path, label,
                              ", ".join(str(number) for number in sorted(missed))))
-    for place in sorted(set(excluded) - used):
-        lines.append("FAIL  exclusion %s:%d matches no coverage point" % place)
-        met = False
-    lines.append("exclusions: %d, each with its reason in dv/coverage_exclusions.txt" % len(used))
+    return lines, met
 
-    # SVA cover properties, which Verilator writes as user points
-    lines.append("")
-    lines.append("checker cover properties")
-    for path, line, label in sva_covers():
-        found = [hits for (point_path, point_line, _, page, _), (hits, _) in points.items()
-                 if page == "v_user" and point_path == path and point_line == line]
-        hits = sum(found)
-        state = "ok" if hits else ("FAIL  not in the coverage data" if not found else "FAIL  never hit")
-        met = met and hits > 0
-        lines.append("%-10s %8d  %s %s" % (label, hits, "%s:%d" % (path, line), "" if hits else state))
+
+def coverage_report(runs, out_dir, every_run):
+    """Merges the runs' coverage, writes coverage.txt and returns whether
+    every target is met. A block with no run selected is not measured,
+    which fails unless ONLY left its runs out."""
+    data = [os.path.join(out_dir, run.name, "coverage.dat") for run in runs]
+    data = [path for path in data if os.path.exists(path)]
+    if not data:
+        print("FAIL  no coverage data written")
+        return False
+    merged = os.path.join(out_dir, "merged.dat")
+    subprocess.run(["verilator_coverage", "--write", merged] + data, check=True)
+    subprocess.run(["verilator_coverage", "--annotate", os.path.join(out_dir, "annotated"), merged],
+                   check=True, stdout=subprocess.DEVNULL)
+    points = coverage_points(merged)
+    excluded = read_exclusions()
+    used = set()
+    met = True
+    lines = []
 
     # testbench cover points, one line per hit in each run's covers.txt
     named = {}
@@ -509,16 +518,60 @@ def coverage_report(runs, out_dir):
         if os.path.exists(path):
             with open(path) as handle:
                 for name in handle.read().splitlines():
-                    named[name] = named.get(name, 0) + 1
-    lines.append("")
-    lines.append("testbench cover points")
-    for path, line, text, pattern in python_covers():
-        names = sorted(name for name in named if re.fullmatch(pattern, name))
-        hits = sum(named[name] for name in names)
-        met = met and hits > 0
-        lines.append("%8d  %-40s %s:%d%s" % (hits, '"%s"' % text, path, line, "" if hits else "  FAIL  never hit"))
-        for name in names:
-            lines.append("%8d    %s" % (named[name], name))
+                    named.setdefault(run.block, {})
+                    named[run.block][name] = named[run.block].get(name, 0) + 1
+
+    for block in ("lpm", "rpl"):
+        lines.append("%s line and branch coverage of rtl/olv_%s*.v" % (BLOCK_NAMES[block], block))
+        if not any(block in BLOCKS[run.block] for run in runs):
+            if every_run:
+                lines.append("FAIL  no run of the block in the test lists")
+                met = False
+            else:
+                lines.append("not measured, ONLY selected no run of the block")
+            lines.append("")
+            continue
+        table, block_met = file_table(points, block, excluded, used)
+        lines += table
+        met = met and block_met
+
+        # SVA cover properties, which Verilator writes as user points
+        lines.append("")
+        lines.append("%s checker cover properties" % BLOCK_NAMES[block])
+        for path, line, label in sva_covers(block):
+            found = [hits for (point_path, point_line, _, page, _), (hits, _) in points.items()
+                     if page == "v_user" and point_path == path and point_line == line]
+            hits = sum(found)
+            state = "ok" if hits else ("FAIL  not in the coverage data" if not found else "FAIL  never hit")
+            met = met and hits > 0
+            lines.append("%-24s %8d  %s %s" % (label, hits, "%s:%d" % (path, line), "" if hits else state))
+
+        # the stack bench records its own points apart, so only the
+        # block's own benches count here
+        lines.append("")
+        lines.append("%s testbench cover points" % BLOCK_NAMES[block])
+        block_named = named.get(block, {})
+        for path, line, text, pattern in python_covers(block):
+            names = sorted(name for name in block_named if re.fullmatch(pattern, name))
+            hits = sum(block_named[name] for name in names)
+            met = met and hits > 0
+            lines.append("%8d  %-44s %s:%d%s" % (hits, '"%s"' % text, path, line, "" if hits else "  FAIL  never hit"))
+            for name in names:
+                lines.append("%8d    %s" % (block_named[name], name))
+        lines.append("")
+
+    measured = {block for block in ("lpm", "rpl") if any(block in BLOCKS[run.block] for run in runs)}
+    for place in sorted(set(excluded) - used):
+        if re.match(r"rtl/olv_(%s)" % "|".join(sorted(measured)), place[0]):
+            lines.append("FAIL  exclusion %s:%d matches no coverage point" % place)
+            met = False
+    lines.append("exclusions: %d, each with its reason in dv/coverage_exclusions.txt" % len(used))
+
+    if named.get("stack"):
+        lines.append("")
+        lines.append("stack bench points, outside the target")
+        for name in sorted(named["stack"]):
+            lines.append("%8d  %s" % (named["stack"][name], name))
 
     text = "\n".join(lines) + "\n"
     with open(os.path.join(out_dir, "coverage.txt"), "w") as handle:
@@ -541,9 +594,6 @@ def main():
         parser.error("the simulator needs --command, and coverage and waves need --sim verilator")
 
     runs = [run for run in read_lists() if re.search(args.only, run.name)]
-    if args.coverage:
-        # Olivares-RPL joins the coverage target when it is complete
-        runs = [run for run in runs if run.block == "lpm"]
     out_dir = os.path.abspath(args.out)
     os.makedirs(out_dir, exist_ok=True)
     started = time.time()
@@ -577,7 +627,7 @@ def main():
     print("wall time of the runs: %.0f s" % (time.time() - started))
     ok = failed == 0
     if args.coverage:
-        ok = coverage_report(runs, out_dir) and ok
+        ok = coverage_report(runs, out_dir, not args.only) and ok
     print("%d passed, %d failed" % (passed, failed))
     return 0 if ok else 1
 
