@@ -161,7 +161,7 @@ model-ablate:
 # mutants: every planted fault of dv/mutants/mutants.tsv, each on a copy of
 # the committed project, run against its named test
 mutants:
-	python3 dv/mutants/run.py --out $(BUILD)/mutants
+	python3 dv/mutants/run.py --out $(BUILD)/mutants --jobs $(JOBS)
 
 # formal: the proofs of dv/formal, in parallel, one line per proof
 formal:

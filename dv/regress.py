@@ -582,7 +582,8 @@ def coverage_report(runs, out_dir, every_run):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--out", required=True, help="folder of the run folders")
+    parser.add_argument("--out", help="folder of the run folders")
+    parser.add_argument("--list", action="store_true", help="print the names of the selected runs and stop")
     parser.add_argument("--sim", choices=("simulator", "verilator"), default="simulator")
     parser.add_argument("--command", help="simulator command that runs one run folder")
     parser.add_argument("--only", default="", help="keep the runs whose name matches this regular expression")
@@ -590,10 +591,15 @@ def main():
     parser.add_argument("--coverage", action="store_true", help="line, branch and cover-point coverage (Verilator)")
     parser.add_argument("--waves", action="store_true", help="write waves.fst in each run folder (Verilator)")
     args = parser.parse_args()
-    if args.sim == "simulator" and (args.coverage or args.waves or not args.command):
+    if args.sim == "simulator" and (args.coverage or args.waves or not (args.command or args.list)):
         parser.error("the simulator needs --command, and coverage and waves need --sim verilator")
 
     runs = [run for run in read_lists() if re.search(args.only, run.name)]
+    if args.list:
+        print("\n".join(run.name for run in runs))
+        return 0 if runs else 1
+    if not args.out:
+        parser.error("--out is needed unless --list is given")
     out_dir = os.path.abspath(args.out)
     os.makedirs(out_dir, exist_ok=True)
     started = time.time()

@@ -2,16 +2,22 @@
 """Run each planted fault of the mutant table on a copy of the project."""
 
 import argparse
+import heapq
+import io
 import os
 import re
 import shutil
 import subprocess
 import sys
+import tarfile
+import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 ACCEPTED = os.path.join(ROOT, "dv", "mutants", "accepted.tsv")
+PROVER = os.path.join(ROOT, "dv", "mutants", "proofs", "prove.py")
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$")
 
 
@@ -37,14 +43,18 @@ def read_accepted():
     return accepted
 
 
-def make_copy(row, work):
-    """A copy of the committed project, so edits in progress never leak in."""
+def committed_tree():
+    """The committed project as a tar archive, so edits in progress never leak in."""
+    return subprocess.run(["git", "archive", "HEAD"], cwd=ROOT, capture_output=True, check=True).stdout
+
+
+def make_copy(archive, work):
     tree = os.path.join(work, "tree")
     if os.path.exists(tree):
         shutil.rmtree(tree)
     os.makedirs(tree)
-    archive = subprocess.run(["git", "archive", "HEAD"], cwd=ROOT, capture_output=True, check=True)
-    subprocess.run(["tar", "-x", "-C", tree], input=archive.stdout, check=True)
+    with tarfile.open(fileobj=io.BytesIO(archive)) as handle:
+        handle.extractall(tree, filter="tar")
     return tree
 
 
@@ -77,75 +87,185 @@ def test_pattern(row):
     return "^%s_" % test
 
 
-def run_row(row, out, timeout):
-    work = os.path.join(out, row["id"])
-    os.makedirs(work, exist_ok=True)
-    tree = make_copy(row, work)
-    if not plant(row, tree):
-        return row, "line gone", ""
-    try:
-        result = subprocess.run(
-            ["make", "--no-print-directory", "test", "BUILD=build", "JOBS=2", "ONLY=" + test_pattern(row)],
-            cwd=tree,
-            capture_output=True,
-            text=True,
-            timeout=timeout,
-        )
-    except subprocess.TimeoutExpired:
-        return row, "time-out", ""
-    output = result.stdout + result.stderr
-    with open(os.path.join(work, "test.log"), "w") as handle:
-        handle.write(output)
-    counts = [SUMMARY.match(line.strip()) for line in output.split("\n")]
-    counts = [match for match in counts if match]
-    if not counts:
-        return row, "no result", ""
-    passed, failed = int(counts[-1].group(1)), int(counts[-1].group(2))
-    failing_runs = [line for line in output.split("\n") if line.startswith("FAIL")]
-    if any("no run listed" in line for line in failing_runs):
-        return row, "no test", ""
-    if failed and all("no results file" in line for line in failing_runs):
-        return row, "build error", ""
-    return row, "killed" if failed else "survived", "%d passed, %d failed" % (passed, failed)
+class Row:
+    """One planted fault, its copy and the runs of its named test."""
+
+    def __init__(self, row, out):
+        self.row = row
+        self.work = os.path.join(out, row["id"])
+        self.tree = None
+        self.runs = []
+        self.results = {}
+        self.state = None
+        self.killed = False
+        self.skipped = 0
+
+    def prepare(self, archive):
+        os.makedirs(self.work, exist_ok=True)
+        self.tree = make_copy(archive, self.work)
+        if not plant(self.row, self.tree):
+            self.state = "line gone"
+            return
+        listing = subprocess.run([sys.executable, "dv/regress.py", "--list", "--only", test_pattern(self.row)],
+                                 cwd=self.tree, capture_output=True, text=True)
+        self.runs = listing.stdout.split()
+        if listing.returncode != 0 or not self.runs:
+            self.state = "no test"
+
+    def run(self, name, timeout):
+        """One run of the row's test on the simulator, through the test target."""
+        command = ["make", "--no-print-directory", "test", "BUILD=build", "JOBS=1", "ONLY=^%s$$" % re.escape(name)]
+        try:
+            result = subprocess.run(command, cwd=self.tree, capture_output=True, text=True, timeout=timeout)
+            output = result.stdout + result.stderr
+        except subprocess.TimeoutExpired:
+            return "time-out", 0, 0, "time-out after %d s\n" % timeout
+        counts = [SUMMARY.match(line.strip()) for line in output.split("\n")]
+        counts = [match for match in counts if match]
+        if not counts:
+            return "no result", 0, 0, output
+        passed, failed = int(counts[-1].group(1)), int(counts[-1].group(2))
+        failing = [line for line in output.split("\n") if line.startswith("FAIL")]
+        if any("no run listed" in line for line in failing):
+            return "no test", passed, failed, output
+        if failed and all("no results file" in line for line in failing):
+            return "build error", passed, failed, output
+        return "killed" if failed else "survived", passed, failed, output
+
+    def outcome(self):
+        """The row's state and its summed counts, once every run is decided."""
+        if self.state:
+            return self.state, ""
+        states = [self.results[name][0] for name in self.runs if name in self.results]
+        passed = sum(self.results[name][1] for name in self.results)
+        failed = sum(self.results[name][2] for name in self.results)
+        detail = "%d passed, %d failed" % (passed, failed)
+        if self.skipped:
+            detail += ", %d of %d runs left out after the kill" % (self.skipped, len(self.runs))
+        for state in ("killed", "time-out", "no result", "no test", "build error"):
+            if state in states:
+                return state, detail
+        return "survived", detail
+
+    def write_log(self):
+        with open(os.path.join(self.work, "test.log"), "w") as handle:
+            for name in self.runs:
+                if name in self.results:
+                    handle.write(self.results[name][3])
+                else:
+                    handle.write("%s not started, the row was already killed\n" % name)
+
+
+def schedule(rows, jobs, timeout, accepted, proof_out):
+    """Runs every row's runs on a pool of single simulator jobs. The first
+    run of every row goes ahead of any second run, pair benches ahead of
+    unit benches, and a row that is killed starts no further run. A
+    survivor accepted as proved equivalent has its proof queued at once."""
+    queue = []
+    for row in rows:
+        heavy = 0 if row.row["test"].startswith("unit:") else 1
+        for index, name in enumerate(row.runs):
+            heapq.heappush(queue, (1, index, -heavy, len(queue), "run", row, name))
+    lock = threading.Lock()
+    pending = {row.row["id"]: len(row.runs) for row in rows}
+    proofs = {}
+
+    def finish(row):
+        """Called under the lock when the row's last run has ended."""
+        state, _ = row.outcome()
+        verdict = accepted.get(row.row["id"], "")
+        if state == "survived" and verdict.startswith("proved"):
+            heapq.heappush(queue, (0, 0, 0, len(queue), "proof", row, None))
+
+    def worker():
+        while True:
+            with lock:
+                if not queue:
+                    return
+                _, _, _, _, kind, row, name = heapq.heappop(queue)
+                if kind == "run" and row.killed:
+                    row.skipped += 1
+                    pending[row.row["id"]] -= 1
+                    if pending[row.row["id"]] == 0:
+                        finish(row)
+                    continue
+            if kind == "proof":
+                started = time.time()
+                proof = subprocess.run([sys.executable, PROVER, row.row["id"], "--out", proof_out],
+                                       capture_output=True, text=True)
+                with lock:
+                    proofs[row.row["id"]] = (proof.returncode, time.time() - started)
+                continue
+            result = row.run(name, timeout)
+            with lock:
+                row.results[name] = result
+                row.killed = row.killed or result[0] == "killed"
+                pending[row.row["id"]] -= 1
+                if pending[row.row["id"]] == 0:
+                    finish(row)
+
+    # A worker leaves when the queue is empty, but a finishing row can
+    # still queue a proof, so workers are started again until none is left.
+    while queue:
+        with ThreadPoolExecutor(max_workers=jobs) as pool:
+            for _ in range(jobs):
+                pool.submit(worker)
+    return proofs
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "mutants"))
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    parser.add_argument("--timeout", type=int, default=1200, help="wall-clock seconds per fault")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="simulator runs at once")
+    parser.add_argument("--timeout", type=int, default=1200, help="wall-clock seconds per run")
     parser.add_argument("ids", nargs="*", help="only these rows")
     args = parser.parse_args()
+    out = os.path.abspath(args.out)
+    started = time.time()
 
-    rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_row(row, os.path.abspath(args.out), args.timeout), rows))
+    archive = committed_tree()
+    rows = [Row(row, out) for row in read_table() if not args.ids or row["id"] in args.ids]
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        list(pool.map(lambda row: row.prepare(archive), rows))
+    accepted = read_accepted()
+    proofs = schedule([row for row in rows if not row.state], max(1, args.jobs), args.timeout, accepted,
+                      os.path.join(out, "proofs"))
 
     killed = 0
-    for row, state, detail in outcomes:
+    outcomes = []
+    for row in rows:
+        if not row.state:
+            row.write_log()
+        state, detail = row.outcome()
+        outcomes.append((row.row, state))
         killed += state == "killed"
-        print("%-4s %-9s %-22s %-14s %s" % (row["id"], state, "%s:%d" % (row["file"], row["line"]), row["test"], detail))
+        print("%-4s %-11s %-22s %-14s %s" % (row.row["id"], state, "%s:%d" % (row.row["file"], row.row["line"]),
+                                             row.row["test"], detail))
+
     # a survivor accepted as equivalent must pass its proof again; a waived
     # one stands on its written reason
-    accepted = read_accepted()
-    for ident in list(accepted):
+    for ident in sorted(accepted):
         if accepted[ident].startswith("waived"):
             continue
-        if any(row["id"] == ident and state == "survived" for row, state, _ in outcomes):
-            prover = os.path.join(ROOT, "dv", "mutants", "proofs", "prove.py")
-            proof = subprocess.run([sys.executable, prover, ident], capture_output=True, text=True)
-            if proof.returncode != 0:
+        if any(row["id"] == ident and state == "survived" for row, state in outcomes):
+            status, seconds = proofs.get(ident, (None, 0))
+            print("proof %s: %s (%.0f s)" % (ident, "passed" if status == 0 else "FAILED", seconds))
+            if status != 0:
                 del accepted[ident]
     # a row whose line is gone or that does not build leaves the table
-    survivors = [row["id"] for row, state, _ in outcomes if state not in ("killed", "line gone", "build error")]
-    open_survivors = [ident for ident in survivors if ident not in accepted]
+    # a proof or waiver stands only for a row that ran and survived
+    survivors = [row["id"] for row, state in outcomes if state not in ("killed", "line gone", "build error")]
+    open_survivors = [row["id"] for row, state in outcomes if row["id"] in survivors
+                      and (state != "survived" or row["id"] not in accepted)]
     waived = [ident for ident in accepted if accepted[ident].startswith("waived")]
     if len(waived) > 2:
         print("more than two rows waived: %s" % " ".join(waived))
         open_survivors += waived
     print("%d of %d planted faults killed" % (killed, len(outcomes)))
     for ident in survivors:
-        print("not killed: %s (%s)" % (ident, accepted.get(ident, "no test, proof or waiver")))
+        print("not killed: %s (%s)" % (ident, accepted.get(ident, "no test, proof or waiver")
+                                        if ident not in open_survivors else "open"))
+    print("wall time: %.0f s" % (time.time() - started))
     return 0 if not open_survivors else 1
 
 
