@@ -8,6 +8,7 @@ import hashlib
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -43,10 +44,10 @@ VERILATOR_ARGS = [
     "--cc", "--exe", "--vpi", "--prefix", "Vtop", "-o", "sim",
     "--timescale", "1ns/1ps", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
-    # The pair testbench makes megabytes of C++, which builds far faster at
-    # these levels than at the default -Os and still runs fast.
-    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0",
 ]
+# The pair testbench makes megabytes of C++, which builds far faster at
+# these levels than at the default -Os and still runs fast.
+VERILATOR_MAKEFLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0"
 
 
 def block_of(build):
@@ -231,9 +232,17 @@ def verilator_build(run, run_dir, out_dir, args, jobs):
     command += ["-LDFLAGS", "-Wl,-rpath,%s -L%s -lcocotbvpi_verilator" % (libs, libs)]
     command += ["-f", os.path.join(build_dir, "sources.f")]
     command += [os.path.join(cocotb_config("--share"), "lib", "verilator", "verilator.cpp")]
-    command += ["--build", "-j", str(jobs)]
+    # Every build compiles the same Verilator runtime, which takes about
+    # half of a unit bench's build, so a compiler cache shared by the
+    # builds of the out folder compiles it once.
+    makeflags = VERILATOR_MAKEFLAGS
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        makeflags += " OBJCACHE=ccache"
+        env["CCACHE_DIR"] = os.path.join(out_dir, "verilator", "ccache")
+    command += ["-MAKEFLAGS", makeflags, "--build", "-j", str(jobs)]
     with open(os.path.join(build_dir, "build.log"), "w") as log:
-        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
+        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=env)
     return build_dir
 
 
