@@ -156,7 +156,7 @@ class Row:
                     handle.write("%s not started, the row was already killed\n" % name)
 
 
-def schedule(rows, jobs, timeout, accepted, proof_out):
+def schedule(rows, jobs, timeout, accepted):
     """Runs every row's runs on a pool of single simulator jobs. The first
     run of every row goes ahead of any second run, pair benches ahead of
     unit benches, and a row that is killed starts no further run. A
@@ -191,8 +191,8 @@ def schedule(rows, jobs, timeout, accepted, proof_out):
                     continue
             if kind == "proof":
                 started = time.time()
-                proof = subprocess.run([sys.executable, PROVER, row.row["id"], "--out", proof_out],
-                                       capture_output=True, text=True)
+                # the proof's .sby file names its inputs in the default folder
+                proof = subprocess.run([sys.executable, PROVER, row.row["id"]], capture_output=True, text=True)
                 with lock:
                     proofs[row.row["id"]] = (proof.returncode, time.time() - started)
                 continue
@@ -228,8 +228,7 @@ def main():
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         list(pool.map(lambda row: row.prepare(archive), rows))
     accepted = read_accepted()
-    proofs = schedule([row for row in rows if not row.state], max(1, args.jobs), args.timeout, accepted,
-                      os.path.join(out, "proofs"))
+    proofs = schedule([row for row in rows if not row.state], max(1, args.jobs), args.timeout, accepted)
 
     killed = 0
     outcomes = []
