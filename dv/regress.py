@@ -360,10 +360,12 @@ def summary(runs, out_dir, coverage):
 # coverage
 
 def read_exclusions():
-    """Lines left out of the count, as {(file, line): reason}. A line reads
-    'FILE LINE reason' or 'FILE "TEXT" reason', where TEXT must be found on
-    exactly one line of the file, so that the exclusion follows its code when
-    lines move."""
+    """Source lines left out of the count, as {(file, line): number of the
+    exclusion's line}. An exclusion reads 'FILE LINE reason', 'FILE "TEXT"
+    reason' for the one line of the file that holds TEXT, or 'FILE function
+    NAME reason' for the lines of a function, so that it follows its code
+    when lines move. A line of a checker's cover property leaves that cover
+    point out."""
     excluded = {}
     if not os.path.exists(EXCLUSIONS):
         return excluded
@@ -372,18 +374,31 @@ def read_exclusions():
             text = line.strip()
             if not text or text.startswith("#"):
                 continue
-            match = re.fullmatch(r'(\S+)\s+(?:(\d+)|"([^"]+)")\s+(\S.*)', text)
+            match = re.fullmatch(r'(\S+)\s+(?:(\d+)|"([^"]+)"|function\s+(\w+))\s+(\S.*)', text)
+            where = "coverage_exclusions.txt:%d" % number
             if not match:
-                raise ValueError('coverage_exclusions.txt:%d: expected FILE LINE reason or FILE "TEXT" reason' % number)
-            path, line_number, snippet, reason = match.groups()
+                raise ValueError('%s: expected FILE LINE, FILE "TEXT" or FILE function NAME, then the reason' % where)
+            path, line_number, snippet, function, _ = match.groups()
+            with open(os.path.join(ROOT, path)) as source:
+                source_lines = source.read().split("\n")
             if snippet is not None:
-                with open(os.path.join(ROOT, path)) as source:
-                    found = [index for index, source_line in enumerate(source, 1) if snippet in source_line]
+                found = [index for index, source_line in enumerate(source_lines, 1) if snippet in source_line]
                 if len(found) != 1:
-                    raise ValueError('coverage_exclusions.txt:%d: "%s" is on %d lines of %s, not on one'
-                                     % (number, snippet, len(found), path))
-                line_number = found[0]
-            excluded[(path, int(line_number))] = reason
+                    raise ValueError('%s: "%s" is on %d lines of %s, not on one' % (where, snippet, len(found), path))
+                places = found
+            elif function is not None:
+                heads = [index for index, source_line in enumerate(source_lines, 1)
+                         if re.search(r"^\s*function\b.*\b%s\s*[;(]" % function, source_line)]
+                if len(heads) != 1:
+                    raise ValueError("%s: function %s is declared %d times in %s" % (where, function, len(heads), path))
+                tail = heads[0]
+                while tail <= len(source_lines) and not re.match(r"\s*endfunction\b", source_lines[tail - 1]):
+                    tail += 1
+                places = list(range(heads[0], tail + 1))
+            else:
+                places = [int(line_number)]
+            for place in places:
+                excluded[(path, place)] = number
     return excluded
 
 
@@ -472,7 +487,7 @@ def file_table(points, block, excluded, used):
             for place in list(entry[page]):
                 number = place if page == "v_line" else place[0]
                 if (path, number) in excluded:
-                    used.add((path, number))
+                    used.add(excluded[(path, number)])
                     del entry[page][place]
             marks = entry[page]
             entry[page] = [sum(marks.values()), len(marks),
@@ -552,8 +567,13 @@ def coverage_report(runs, out_dir, every_run):
                      if page == "v_user" and point_path == path and point_line == line]
             hits = sum(found)
             state = "ok" if hits else ("FAIL  not in the coverage data" if not found else "FAIL  never hit")
-            met = met and hits > 0
-            lines.append("%-24s %8d  %s %s" % (label, hits, "%s:%d" % (path, line), "" if hits else state))
+            if (path, line) in excluded:
+                used.add(excluded[(path, line)])
+                state = "excluded, see dv/coverage_exclusions.txt line %d" % excluded[(path, line)]
+            else:
+                met = met and hits > 0
+            note = state if not hits or (path, line) in excluded else ""
+            lines.append("%-24s %8d  %s %s" % (label, hits, "%s:%d" % (path, line), note))
 
         # the stack bench records its own points apart, so only the
         # block's own benches count here
@@ -570,9 +590,10 @@ def coverage_report(runs, out_dir, every_run):
         lines.append("")
 
     measured = {block for block in ("lpm", "rpl") if any(block in BLOCKS[run.block] for run in runs)}
-    for place in sorted(set(excluded) - used):
-        if re.match(r"rtl/olv_(%s)" % "|".join(sorted(measured)), place[0]):
-            lines.append("FAIL  exclusion %s:%d matches no coverage point" % place)
+    for number in sorted(set(excluded.values()) - used):
+        path = [place[0] for place in excluded if excluded[place] == number][0]
+        if re.match(r"(rtl|dv/checkers)/olv_(%s)" % "|".join(sorted(measured)), path):
+            lines.append("FAIL  exclusion of dv/coverage_exclusions.txt line %d matches no coverage point" % number)
             met = False
     lines.append("exclusions: %d, each with its reason in dv/coverage_exclusions.txt" % len(used))
 
