@@ -15,6 +15,8 @@ import time
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
 
+from job_slots import JobSlots
+
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 
 # top parameters of each build: the four shipped Olivares-LPM builds, and
@@ -635,10 +637,27 @@ def main():
     started = time.time()
     run_dirs = [run_setup(run, out_dir) for run in runs]
     jobs = max(1, args.jobs)
+    slots = JobSlots()
+
+    def simulate(command):
+        with slots.slot():
+            subprocess.run(command, stdin=subprocess.DEVNULL)
+
+    def build(run, run_dir, jobs):
+        with slots.slot():
+            return verilator_build(run, run_dir, out_dir, args, jobs)
+
+    def verilate(index):
+        build_dir = builds[keys[index]].result()
+        with slots.slot():
+            verilator_run(run_dirs[index], build_dir, args)
+
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         if args.sim == "simulator":
-            commands = [shlex.split(args.command) + [run_dir] for run_dir in run_dirs]
-            list(pool.map(lambda command: subprocess.run(command, stdin=subprocess.DEVNULL), commands))
+            # the pair benches hold the longest runs, so they go first
+            order = sorted(range(len(runs)), key=lambda index: not runs[index].pair)
+            commands = [shlex.split(args.command) + [run_dirs[index]] for index in order]
+            list(pool.map(simulate, commands))
         else:
             # Builds are queued ahead of the runs, biggest first, so a run
             # waits only for a build that is already under way.
@@ -653,9 +672,8 @@ def main():
                     builds[keys[index]] = (runs[index], run_dirs[index])
             build_jobs = max(1, jobs // max(1, min(len(builds), jobs)))
             for key, (run, run_dir) in builds.items():
-                builds[key] = pool.submit(verilator_build, run, run_dir, out_dir, args, build_jobs)
-            finished = [pool.submit(lambda index: verilator_run(run_dirs[index], builds[keys[index]].result(), args), index)
-                        for index in order]
+                builds[key] = pool.submit(build, run, run_dir, build_jobs)
+            finished = [pool.submit(verilate, index) for index in order]
             for future in finished:
                 future.result()
 

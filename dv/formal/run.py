@@ -11,6 +11,8 @@ import sys
 import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.dirname(HERE))
+from job_slots import JobSlots  # noqa: E402
 
 # Every proof that must run. A job is a .sby file and one of its tasks.
 EXPECTED = [
@@ -146,7 +148,13 @@ def main():
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run, job, out, args.timeout): job for job in found}
+        slots = JobSlots()
+
+        def run_in_slot(job):
+            with slots.slot():
+                return run(job, out, args.timeout)
+
+        futures = {pool.submit(run_in_slot, job): job for job in found}
         for future in concurrent.futures.as_completed(futures):
             results[futures[future]["name"]] = future.result()
 

@@ -15,6 +15,9 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from job_slots import JobSlots  # noqa: E402
+
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 ACCEPTED = os.path.join(ROOT, "dv", "mutants", "accepted.tsv")
 PROVER = os.path.join(ROOT, "dv", "mutants", "proofs", "prove.py")
@@ -167,6 +170,7 @@ def schedule(rows, jobs, timeout, accepted):
         for index, name in enumerate(row.runs):
             heapq.heappush(queue, (1, index, -heavy, len(queue), "run", row, name))
     lock = threading.Lock()
+    slots = JobSlots()
     pending = {row.row["id"]: len(row.runs) for row in rows}
     proofs = {}
 
@@ -177,26 +181,36 @@ def schedule(rows, jobs, timeout, accepted):
         if state == "survived" and verdict.startswith("proved"):
             heapq.heappush(queue, (0, 0, 0, len(queue), "proof", row, None))
 
+    def next_job():
+        """The next job worth running, or None, under the lock."""
+        while queue:
+            _, _, _, _, kind, row, name = heapq.heappop(queue)
+            if kind == "run" and row.killed:
+                row.skipped += 1
+                pending[row.row["id"]] -= 1
+                if pending[row.row["id"]] == 0:
+                    finish(row)
+                continue
+            return kind, row, name
+        return None
+
     def worker():
         while True:
-            with lock:
-                if not queue:
-                    return
-                _, _, _, _, kind, row, name = heapq.heappop(queue)
-                if kind == "run" and row.killed:
-                    row.skipped += 1
-                    pending[row.row["id"]] -= 1
-                    if pending[row.row["id"]] == 0:
-                        finish(row)
-                    continue
-            if kind == "proof":
-                started = time.time()
-                # the proof's .sby file names its inputs in the default folder
-                proof = subprocess.run([sys.executable, PROVER, row.row["id"]], capture_output=True, text=True)
+            # the slot comes first, so a row killed meanwhile is not started
+            with slots.slot():
                 with lock:
-                    proofs[row.row["id"]] = (proof.returncode, time.time() - started)
-                continue
-            result = row.run(name, timeout)
+                    job = next_job()
+                if job is None:
+                    return
+                kind, row, name = job
+                if kind == "proof":
+                    started = time.time()
+                    # the proof's .sby file names its inputs in the default folder
+                    proof = subprocess.run([sys.executable, PROVER, row.row["id"]], capture_output=True, text=True)
+                    with lock:
+                        proofs[row.row["id"]] = (proof.returncode, time.time() - started)
+                    continue
+                result = row.run(name, timeout)
             with lock:
                 row.results[name] = result
                 row.killed = row.killed or result[0] == "killed"
