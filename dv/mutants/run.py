@@ -131,6 +131,9 @@ class Row:
         failing = [line for line in output.split("\n") if line.startswith("FAIL")]
         if any("no run listed" in line for line in failing):
             return "no test", passed, failed, output
+        # a run that the simulator command stopped on the clock is no kill
+        if any("simulator exit 124" in line for line in failing) and all("no results file" in line for line in failing):
+            return "time-out", passed, failed, output
         if failed and all("no results file" in line for line in failing):
             return "build error", passed, failed, output
         return "killed" if failed else "survived", passed, failed, output
@@ -148,6 +151,8 @@ class Row:
         for state in ("killed", "time-out", "no result", "no test", "build error"):
             if state in states:
                 return state, detail
+        if len(states) < len(self.runs):
+            return "no result", detail
         return "survived", detail
 
     def write_log(self):
@@ -162,10 +167,13 @@ class Row:
 def schedule(rows, jobs, timeout, accepted):
     """Runs every row's runs on a pool of single simulator jobs. The first
     run of every row goes ahead of any second run, pair benches ahead of
-    unit benches, and a row that is killed starts no further run. A
-    survivor accepted as proved equivalent has its proof queued at once."""
+    unit benches, and a row that is killed starts no further run. The
+    proofs of the rows accepted as equivalent start first, because they
+    are the longest jobs, and count only for a row that survives."""
     queue = []
     for row in rows:
+        if accepted.get(row.row["id"], "").startswith("proved"):
+            heapq.heappush(queue, (0, 0, 0, len(queue), "proof", row, None))
         heavy = 0 if row.row["test"].startswith("unit:") else 1
         for index, name in enumerate(row.runs):
             heapq.heappush(queue, (1, index, -heavy, len(queue), "run", row, name))
@@ -176,10 +184,7 @@ def schedule(rows, jobs, timeout, accepted):
 
     def finish(row):
         """Called under the lock when the row's last run has ended."""
-        state, _ = row.outcome()
-        verdict = accepted.get(row.row["id"], "")
-        if state == "survived" and verdict.startswith("proved"):
-            heapq.heappush(queue, (0, 0, 0, len(queue), "proof", row, None))
+        row.write_log()
 
     def next_job():
         """The next job worth running, or None, under the lock."""
@@ -218,12 +223,10 @@ def schedule(rows, jobs, timeout, accepted):
                 if pending[row.row["id"]] == 0:
                     finish(row)
 
-    # A worker leaves when the queue is empty, but a finishing row can
-    # still queue a proof, so workers are started again until none is left.
-    while queue:
-        with ThreadPoolExecutor(max_workers=jobs) as pool:
-            for _ in range(jobs):
-                pool.submit(worker)
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        workers = [pool.submit(worker) for _ in range(jobs)]
+        for future in workers:
+            future.result()
     return proofs
 
 
@@ -247,8 +250,6 @@ def main():
     killed = 0
     outcomes = []
     for row in rows:
-        if not row.state:
-            row.write_log()
         state, detail = row.outcome()
         outcomes.append((row.row, state))
         killed += state == "killed"
