@@ -334,6 +334,9 @@ values.
 | Receive VC progress beside a stalled VC | 10 × `NUM_VC` = 20 cycles | 11 cycles | `make test` |
 | Self-checking tests, pair bench and unit benches | all pass | 341 passed, 0 failed, none marked known (51 runs) | `make test` |
 | Self-checking tests, stack bench | all pass | 29 passed, 0 failed (14 runs, all at full width) | `make test` |
+| Line coverage of `rtl/olv_rpl*.v` | 90 % | 100 % (319 of 319), with the CRC's elaboration-time functions excluded (94.1 %, 319 of 339, without) | `make coverage` |
+| Branch coverage of `rtl/olv_rpl*.v` | 90 % | 100 % (234 of 234) | `make coverage` |
+| Cover points (checker `cover property` and testbench) | every one hit | 48 of 49 checker points and 22 of 22 testbench points hit, and the one-port RAM's `read_after_write` excluded as unreachable | `make coverage` |
 | Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent (m43, m45), 2 waived (m41, m60) | `make mutants` |
 
 Synthesis per unit (`make synth-rpl`, ASAP7 RVT, slow corner):
@@ -378,9 +381,8 @@ and every stack run is full width.
 
 ### Known issues
 
-- Line and branch coverage, formal proofs, layout, equivalence and
-  gate-level checks of Olivares-RPL are not done. `make coverage` and
-  `make formal` cover Olivares-LPM only.
+- Formal proofs, layout, equivalence and gate-level checks of
+  Olivares-RPL are not done. `make formal` covers Olivares-LPM only.
 - The RAM macro mappings read the last read address again in every idle
   cycle to hold their data, which narrows the wrappers' contract (design
   description, RAM wrappers). They have not been simulated, since the
@@ -442,12 +444,18 @@ make lint elab test coverage formal mutants
   targets run outside CI.
 - `make coverage` runs the same runs on Verilator with line and branch
   coverage and the checkers' assertions, merges them and writes
-  `build/coverage/coverage.txt`. It takes the Olivares-LPM runs only. It fails below 90 % of lines or of
-  branches over `rtl/olv_lpm*.v`, and when a cover point is never hit:
-  a `cover property` of the checkers or a `bench.cover` name of the
-  testbench, which each run writes to `covers.txt` in its folder. Files
-  below 90 % are listed with their lines not reached. Lines excluded from
-  the count, each with its reason, are in `dv/coverage_exclusions.txt`.
+  `build/coverage/coverage.txt`. It fails when either block is below 90 %
+  of lines or of branches over its own files (`rtl/olv_lpm*.v`,
+  `rtl/olv_rpl*.v`), and when a cover point is never hit: a
+  `cover property` of the block's checkers or a `bench.cover` name of the
+  block's testbenches, which each run writes to `covers.txt` in its
+  folder. The stack bench's runs count towards the lines and branches of
+  both blocks, while its own `record()` points are listed apart and have
+  no target. Files below 90 % are listed with their lines not reached.
+  Code and cover points excluded from the count, each with the reason why
+  nothing can reach it, are in `dv/coverage_exclusions.txt`. The Verilator
+  builds share a compiler cache (`ccache`, when installed) so that the
+  Verilator runtime is compiled once.
 - `make formal` runs every SymbiYosys job of `dv/formal` in parallel and
   prints one line per proof with its engine and depth. A failed,
   undecided or missing proof, or a missing tool, fails the target.
@@ -458,10 +466,15 @@ make lint elab test coverage formal mutants
 - `make pnr` takes the default build through synthesis and layout and
   checks the result (see Layout). It runs outside CI.
 - `make mutants` applies each planted fault of `dv/mutants/mutants.tsv` to a
-  copy of the committed project and runs its named test. It fails on a
+  copy of the committed project and runs its named test there, one
+  simulator run at a time per job, the first run of every fault ahead of
+  any second one. A fault is killed when a run fails, and its remaining
+  runs are then not started (the log of the fault says how many). A fault
+  survives only after every run of its test passed. The target fails on a
   fault that is neither killed nor listed in `dv/mutants/accepted.tsv` with
   a passing equivalence proof or, for at most two rows, a waiver with its
-  reason (`dv/mutants/survivors.rst`).
+  reason (`dv/mutants/survivors.rst`). The proofs start first, because they
+  are the longest jobs.
 
 `.ci/run` runs `make lint elab test coverage formal mutants` and took 35
 minutes on a clean clone with 8 cores, against an aim of half an hour. The
@@ -483,7 +496,7 @@ make test ONLY='^test_l1_default_w40_s2$' SIM=verilator WAVES=1
 case of the module.
 
 Python 3.11 with cocotb 2.1.0 and cocotbext-apb 1.1.0 is needed for the
-tests; `.ci/run` installs them, with `make` and `g++` from Debian, and
+tests; `.ci/run` installs them, with `make`, `g++` and `ccache` from Debian, and
 stops if Verilator, slang, Yosys, SymbiYosys or its solvers are missing.
 `make model` needs Debian's `rumur`, and `make pnr` the OpenROAD flow
 scripts with the ASAP7 platform (`FLOW_HOME`). The tools behind the simulator and synthesis,
@@ -507,6 +520,6 @@ the top parameters that its top declares, and the environment variables
 known issue: its failures are reported but do not fail the target. The run
 is named `MODULE_BUILD_wLANE_W_sSEED` (`test_width_default_w40_s1`), or
 `MODULE_BUILD_sSEED` for Olivares-RPL (`test_rpl_traffic_rpl_s1`), which
-is what `ONLY` matches. `make coverage` runs every Olivares-LPM line of every
-list, the unit benches included. Each run compiles the bound checkers of its
+is what `ONLY` matches. `make coverage` runs every line of every list, the
+unit benches included. Each run compiles the bound checkers of its
 own block.
