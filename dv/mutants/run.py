@@ -210,8 +210,11 @@ def schedule(rows, jobs, timeout, accepted):
                 kind, row, name = job
                 if kind == "proof":
                     started = time.time()
-                    # the proof's .sby file names its inputs in the default folder
-                    proof = subprocess.run([sys.executable, PROVER, row.row["id"]], capture_output=True, text=True)
+                    # The proof's .sby file names its inputs in the default
+                    # folder. Two eqy partitions at a time keep a proof near
+                    # the one slot it holds.
+                    proof = subprocess.run([sys.executable, PROVER, row.row["id"], "--jobs", "2"],
+                                           capture_output=True, text=True)
                     with lock:
                         proofs[row.row["id"]] = (proof.returncode, time.time() - started)
                     continue

@@ -113,12 +113,12 @@ depth 2
 """
 
 
-def prove_eqy(row, work, original, planted_path, module):
+def prove_eqy(row, work, original, planted_path, module, jobs):
     job = os.path.join(work, row["id"] + ".eqy")
     with open(job, "w") as handle:
         handle.write(EQY_JOB.format(rtl=os.path.join(ROOT, "rtl"), gold=os.path.abspath(original),
                                     gate=os.path.abspath(planted_path), module=module))
-    result = subprocess.run(["eqy", "-f", "-j", str(os.cpu_count() or 2), "-d", os.path.join(work, "eqy"), job],
+    result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", os.path.join(work, "eqy"), job],
                             cwd=work, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
     return result.returncode
 
@@ -127,6 +127,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("row")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "mut", "proofs"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="partitions proved at once by eqy")
     args = parser.parse_args()
     args.out = os.path.abspath(args.out)
 
@@ -149,7 +150,7 @@ def main():
     if planted == text:
         sys.exit("%s: fault not planted" % row["id"])
     if module.startswith("olv_rpl"):
-        sys.exit(prove_eqy(row, work, original, copy, module))
+        sys.exit(prove_eqy(row, work, original, copy, module, args.jobs))
     with open(os.path.join(work, "mutant.v"), "w") as handle:
         handle.write(re.sub(r"\bmodule %s\b" % module, "module %s_mutant" % module, planted, count=1))
 
