@@ -476,10 +476,28 @@ make lint elab test coverage formal mutants
   reason (`dv/mutants/survivors.rst`). The proofs start first, because they
   are the longest jobs.
 
-`.ci/run` runs `make lint elab test coverage formal mutants` and took 35
-minutes on a clean clone with 8 cores, against an aim of half an hour. The
-planted-fault runs of both blocks, with the two equivalence proofs that they
-repeat, take the largest share.
+`.ci/run` runs these steps side by side in one
+`make -k -j N --output-sync=target`, where N is the number of cores. The
+runners of `test`, `coverage`, `formal` and `mutants` take every simulator
+run, Verilator build, proof and planted-fault run from make's job slots, so
+that N jobs run at a time in all, and make prints the output of each step
+whole when the step ends. A failing step fails CI, and the other steps
+still run to their end.
+
+The steps took this much CPU time, measured on an 8-core machine that was
+running other work at the same time:
+
+| Step | CPU time | Measured with |
+|---|---|---|
+| Lint | 18 s | `make lint` |
+| Tests on the simulator | 1,770 s (240 s of wall time on 8 jobs) | `make test JOBS=8` |
+| Coverage of both blocks | 2,109 s | `make coverage JOBS=2` |
+| Formal proofs of Olivares-LPM | 177 s, of which the longest proof took 142 s | `make formal JOBS=2` |
+| Planted faults with their proofs | 2,473 s | `make mutants JOBS=2` |
+
+Together they come to about 6,550 s, which is about 14 minutes on 8
+cores, against an aim of half an hour for the whole of `.ci/run`. A full
+`.ci/run` in this form has not been timed yet.
 
 `TOP=olv_lpm_regs` (or another unit) runs `lint` and `elab` on that unit
 alone. Every output goes under `build/` (`BUILD=dir` moves it).
