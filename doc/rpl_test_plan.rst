@@ -137,10 +137,21 @@ negative or above the peer's region size, every VC's count is returned in
 every 2 × ``NUM_VC`` headers, and the one-port RAM is never read and written
 in one cycle.
 
+Coverage
+--------
+
+``make coverage`` runs every pair-bench, stack-bench and unit-bench line on
+Verilator and counts lines and branches of ``rtl/olv_rpl*.v`` against 90 %,
+every ``cover property`` of the Olivares-RPL checkers and every
+``bench.cover`` name of the Olivares-RPL benches. Every line, branch and
+point is reached except two, which nothing can reach and which are
+excluded with their reasons in ``dv/coverage_exclusions.txt``: the CRC's
+constant functions, which run only at elaboration, and the one-port RAM's
+``read_after_write`` cover point, since the replay buffer never reads the
+flit that it wrote in the cycle before.
+
 Not covered yet
 ---------------
 
-Line and branch coverage of the Olivares-RPL RTL is not measured, and its
-checkers' cover points are not counted by ``make coverage``. No property is
-proved formally. The RAM macro mappings, the synthesized netlist and the
+No property is proved formally. The RAM macro mappings, the synthesized netlist and the
 layout are not simulated or checked.
