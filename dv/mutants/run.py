@@ -215,6 +215,8 @@ def schedule(rows, jobs, timeout, accepted):
                     # the one slot it holds.
                     proof = subprocess.run([sys.executable, PROVER, row.row["id"], "--jobs", "2"],
                                            capture_output=True, text=True)
+                    with open(os.path.join(row.work, "proof.log"), "w") as handle:
+                        handle.write(proof.stdout + proof.stderr)
                     with lock:
                         proofs[row.row["id"]] = (proof.returncode, time.time() - started)
                     continue
@@ -266,11 +268,11 @@ def main():
             continue
         if any(row["id"] == ident and state == "survived" for row, state in outcomes):
             status, seconds = proofs.get(ident, (None, 0))
-            print("proof %s: %s (%.0f s)" % (ident, "passed" if status == 0 else "FAILED", seconds))
+            print("proof %s: %s (%.0f s)" % (ident, "passed" if status == 0 else "FAILED, see its proof.log", seconds))
             if status != 0:
                 del accepted[ident]
-    # a row whose line is gone or that does not build leaves the table
-    # a proof or waiver stands only for a row that ran and survived
+    # A row whose line is gone or that does not build leaves the table, and
+    # a proof or waiver stands only for a row that ran and survived.
     survivors = [row["id"] for row, state in outcomes if state not in ("killed", "line gone", "build error")]
     open_survivors = [row["id"] for row, state in outcomes if row["id"] in survivors
                       and (state != "survived" or row["id"] not in accepted)]
@@ -279,9 +281,12 @@ def main():
         print("more than two rows waived: %s" % " ".join(waived))
         open_survivors += waived
     print("%d of %d planted faults killed" % (killed, len(outcomes)))
+    states = {row["id"]: state for row, state in outcomes}
     for ident in survivors:
-        print("not killed: %s (%s)" % (ident, accepted.get(ident, "no test, proof or waiver")
-                                        if ident not in open_survivors else "open"))
+        if ident in open_survivors:
+            print("not killed: %s (%s, no passing proof or waiver stands for it)" % (ident, states[ident]))
+        else:
+            print("not killed: %s (%s)" % (ident, accepted[ident]))
     print("wall time: %.0f s" % (time.time() - started))
     return 0 if not open_survivors else 1
 
