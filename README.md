@@ -495,9 +495,12 @@ running other work at the same time:
 | Formal proofs of Olivares-LPM | 177 s, of which the longest proof took 142 s | `make formal JOBS=2` |
 | Planted faults with their proofs | 2,473 s | `make mutants JOBS=2` |
 
-Together they come to about 6,550 s, which is about 14 minutes on 8
-cores, against an aim of half an hour for the whole of `.ci/run`. A full
-`.ci/run` in this form has not been timed yet.
+Together they come to about 6,550 s. The make line of `.ci/run` with two
+jobs in place of N (`make -k -j2 --output-sync=target lint elab test
+coverage formal mutants`) passed every step in 52 minutes and used 6,424 s
+of CPU time, which is about 14 minutes on 8 cores, against an aim of half
+an hour for the whole of `.ci/run`. `.ci/run` itself on 8 cores has not
+been timed yet.
 
 `TOP=olv_lpm_regs` (or another unit) runs `lint` and `elab` on that unit
 alone. Every output goes under `build/` (`BUILD=dir` moves it).
