@@ -8,11 +8,14 @@ import hashlib
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
+
+from job_slots import JobSlots
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 
@@ -43,6 +46,7 @@ for macro_build, plain_build in MACRO_BUILDS.items():
 PAIR_TOPS = {"lpm": "olv_lpm_pair_tb", "rpl": "olv_rpl_pair_tb", "stack": "olv_stack_tb"}
 DESIGN_TOPS = {"lpm": "olv_lpm", "rpl": "olv_rpl", "stack": "olv_port_tb"}
 BLOCKS = {"lpm": ["lpm"], "rpl": ["rpl"], "stack": ["lpm", "rpl"]}
+BLOCK_NAMES = {"lpm": "Olivares-LPM", "rpl": "Olivares-RPL"}
 
 TARGET = 90.0
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage_exclusions.txt")
@@ -50,10 +54,10 @@ VERILATOR_ARGS = [
     "--cc", "--exe", "--vpi", "--prefix", "Vtop", "-o", "sim",
     "--timescale", "1ns/1ps", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
-    # The pair testbench makes megabytes of C++, which builds far faster at
-    # these levels than at the default -Os and still runs fast.
-    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0",
 ]
+# The pair testbench makes megabytes of C++, which builds far faster at
+# these levels than at the default -Os and still runs fast.
+VERILATOR_MAKEFLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0"
 
 
 def block_of(build):
@@ -250,9 +254,17 @@ def verilator_build(run, run_dir, out_dir, args, jobs):
     command += ["-LDFLAGS", "-Wl,-rpath,%s -L%s -lcocotbvpi_verilator" % (libs, libs)]
     command += ["-f", os.path.join(build_dir, "sources.f")]
     command += [os.path.join(cocotb_config("--share"), "lib", "verilator", "verilator.cpp")]
-    command += ["--build", "-j", str(jobs)]
+    # Every build compiles the same Verilator runtime, which takes about
+    # half of a unit bench's build, so a compiler cache shared by the
+    # builds of the out folder compiles it once.
+    makeflags = VERILATOR_MAKEFLAGS
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        makeflags += " OBJCACHE=ccache"
+        env["CCACHE_DIR"] = os.path.join(out_dir, "verilator", "ccache")
+    command += ["-MAKEFLAGS", makeflags, "--build", "-j", str(jobs)]
     with open(os.path.join(build_dir, "build.log"), "w") as log:
-        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
+        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=env)
     return build_dir
 
 
@@ -370,17 +382,45 @@ def summary(runs, out_dir, coverage):
 # coverage
 
 def read_exclusions():
-    """Lines 'FILE LINE reason' left out of the count."""
+    """Source lines left out of the count, as {(file, line): number of the
+    exclusion's line}. An exclusion reads 'FILE LINE reason', 'FILE "TEXT"
+    reason' for the one line of the file that holds TEXT, or 'FILE function
+    NAME reason' for the lines of a function, so that it follows its code
+    when lines move. A line of a checker's cover property leaves that cover
+    point out."""
     excluded = {}
-    if os.path.exists(EXCLUSIONS):
-        with open(EXCLUSIONS) as handle:
-            for number, line in enumerate(handle, 1):
-                text = line.split("#", 1)[0].strip()
-                if text:
-                    fields = text.split(None, 2)
-                    if len(fields) < 3 or not fields[1].isdigit():
-                        raise ValueError("coverage_exclusions.txt:%d: expected FILE LINE reason" % number)
-                    excluded[(fields[0], int(fields[1]))] = fields[2]
+    if not os.path.exists(EXCLUSIONS):
+        return excluded
+    with open(EXCLUSIONS) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = re.fullmatch(r'(\S+)\s+(?:(\d+)|"([^"]+)"|function\s+(\w+))\s+(\S.*)', text)
+            where = "coverage_exclusions.txt:%d" % number
+            if not match:
+                raise ValueError('%s: expected FILE LINE, FILE "TEXT" or FILE function NAME, then the reason' % where)
+            path, line_number, snippet, function, _ = match.groups()
+            with open(os.path.join(ROOT, path)) as source:
+                source_lines = source.read().split("\n")
+            if snippet is not None:
+                found = [index for index, source_line in enumerate(source_lines, 1) if snippet in source_line]
+                if len(found) != 1:
+                    raise ValueError('%s: "%s" is on %d lines of %s, not on one' % (where, snippet, len(found), path))
+                places = found
+            elif function is not None:
+                heads = [index for index, source_line in enumerate(source_lines, 1)
+                         if re.search(r"^\s*function\b.*\b%s\s*[;(]" % function, source_line)]
+                if len(heads) != 1:
+                    raise ValueError("%s: function %s is declared %d times in %s" % (where, function, len(heads), path))
+                tail = heads[0]
+                while tail <= len(source_lines) and not re.match(r"\s*endfunction\b", source_lines[tail - 1]):
+                    tail += 1
+                places = list(range(heads[0], tail + 1))
+            else:
+                places = [int(line_number)]
+            for place in places:
+                excluded[(path, place)] = number
     return excluded
 
 
@@ -408,10 +448,10 @@ def coverage_points(merged):
     return points
 
 
-def sva_covers():
-    """Every labelled 'cover property' of the checkers, as (file, line, label)."""
+def sva_covers(block):
+    """Every 'cover property' of the block's checkers, as (file, line, label)."""
     found = []
-    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "checkers", "olv_lpm_*.sv"))):
+    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "checkers", "olv_%s_*.sv" % block))):
         with open(path) as handle:
             text = re.sub(r"//[^\n]*", "", handle.read())
         for match in re.finditer(r"(?:(\w+)\s*:\s*)?\b(cover)\s+property\b", text):
@@ -420,17 +460,20 @@ def sva_covers():
     return found
 
 
-def python_covers():
-    """Every bench.cover call of the Python testbench, as (file, line, name
-    pattern): a formatted name matches any text in place of its fields."""
+def python_covers(block):
+    """Every bench.cover call of the block's testbenches, as (file, line,
+    name, pattern): a formatted name matches any text in place of its
+    fields. A file is Olivares-RPL's when its name or its bench folder
+    begins with rpl_."""
     found = []
     call = re.compile(r"\bbench\.cover\(\s*(['\"])(.*?)\1")
-    paths = glob.glob(os.path.join(ROOT, "dv", "env", "olv_*.py")) + glob.glob(os.path.join(ROOT, "dv", "tests", "*.py"))
+    paths = glob.glob(os.path.join(ROOT, "dv", "env", "*.py")) + glob.glob(os.path.join(ROOT, "dv", "tests", "*.py"))
     paths += glob.glob(os.path.join(ROOT, "dv", "unit", "*", "*.py"))
-    # Olivares-RPL's cover points join the coverage target with the block
-    paths = [path for path in paths if not re.search(r"(^|_)rpl_", os.path.basename(path))
-             and not os.path.basename(os.path.dirname(path)).startswith("rpl_")]
     for path in sorted(paths):
+        rpl = bool(re.match(r"(test_)?rpl_", os.path.basename(path))) or \
+            os.path.basename(os.path.dirname(path)).startswith("rpl_")
+        if rpl != (block == "rpl"):
+            continue
         with open(path) as handle:
             for number, line in enumerate(handle, 1):
                 for match in call.finditer(line):
@@ -447,29 +490,13 @@ def cell(hit, total):
     return "%d/%d %5.1f%%" % (hit, total, 100.0 * hit / total if total else 100.0)
 
 
-def coverage_report(runs, out_dir):
-    """Merges the runs' coverage, writes coverage.txt and returns whether
-    every target is met."""
-    data = [os.path.join(out_dir, run.name, "coverage.dat") for run in runs]
-    data = [path for path in data if os.path.exists(path)]
-    lines = []
-    if not data:
-        print("FAIL  no coverage data written")
-        return False
-    merged = os.path.join(out_dir, "merged.dat")
-    subprocess.run(["verilator_coverage", "--write", merged] + data, check=True)
-    subprocess.run(["verilator_coverage", "--annotate", os.path.join(out_dir, "annotated"), merged],
-                   check=True, stdout=subprocess.DEVNULL)
-    points = coverage_points(merged)
-    excluded = read_exclusions()
-    met = True
-
-    # lines and branches per RTL file: a line is reached when a reached
-    # block holds it, a branch is one arm of an if or case
+def file_table(points, block, excluded, used):
+    """Report lines of the line and branch count of the block's RTL files,
+    and whether both targets are met. A line is reached when a reached
+    block holds it, a branch is one arm of an if or case."""
     table = {}
-    used = set()
     for (path, line, column, page, comment), (hits, lines_held) in points.items():
-        if not re.fullmatch(r"rtl/olv_lpm\w*\.v", path) or page not in ("v_line", "v_branch"):
+        if not re.fullmatch(r"rtl/olv_%s\w*\.v" % block, path) or page not in ("v_line", "v_branch"):
             continue
         entry = table.setdefault(path, {"v_line": {}, "v_branch": {}})
         if page == "v_line":
@@ -482,13 +509,15 @@ def coverage_report(runs, out_dir):
             for place in list(entry[page]):
                 number = place if page == "v_line" else place[0]
                 if (path, number) in excluded:
-                    used.add((path, number))
+                    used.add(excluded[(path, number)])
                     del entry[page][place]
             marks = entry[page]
             entry[page] = [sum(marks.values()), len(marks),
                            {place if page == "v_line" else place[0] for place, hit in marks.items() if not hit}]
+
+    met = True
+    lines = ["%-28s %16s %16s" % ("file", "lines", "branches")]
     totals = {"v_line": [0, 0], "v_branch": [0, 0]}
-    lines.append("%-28s %16s %16s" % ("file", "lines", "branches"))
     for path in sorted(table):
         for page in totals:
             totals[page][0] += table[path][page][0]
@@ -506,21 +535,27 @@ def coverage_report(runs, out_dir):
             if total and 100.0 * hit < TARGET * total:
                 lines.append("below %.0f %%: %s %s, not reached at %s" % (TARGET, path, label,
                              ", ".join(str(number) for number in sorted(missed))))
-    for place in sorted(set(excluded) - used):
-        lines.append("FAIL  exclusion %s:%d matches no coverage point" % place)
-        met = False
-    lines.append("exclusions: %d, each with its reason in dv/coverage_exclusions.txt" % len(used))
+    return lines, met
 
-    # SVA cover properties, which Verilator writes as user points
-    lines.append("")
-    lines.append("checker cover properties")
-    for path, line, label in sva_covers():
-        found = [hits for (point_path, point_line, _, page, _), (hits, _) in points.items()
-                 if page == "v_user" and point_path == path and point_line == line]
-        hits = sum(found)
-        state = "ok" if hits else ("FAIL  not in the coverage data" if not found else "FAIL  never hit")
-        met = met and hits > 0
-        lines.append("%-10s %8d  %s %s" % (label, hits, "%s:%d" % (path, line), "" if hits else state))
+
+def coverage_report(runs, out_dir, every_run):
+    """Merges the runs' coverage, writes coverage.txt and returns whether
+    every target is met. A block with no run selected is not measured,
+    which fails unless ONLY left its runs out."""
+    data = [os.path.join(out_dir, run.name, "coverage.dat") for run in runs]
+    data = [path for path in data if os.path.exists(path)]
+    if not data:
+        print("FAIL  no coverage data written")
+        return False
+    merged = os.path.join(out_dir, "merged.dat")
+    subprocess.run(["verilator_coverage", "--write", merged] + data, check=True)
+    subprocess.run(["verilator_coverage", "--annotate", os.path.join(out_dir, "annotated"), merged],
+                   check=True, stdout=subprocess.DEVNULL)
+    points = coverage_points(merged)
+    excluded = read_exclusions()
+    used = set()
+    met = True
+    lines = []
 
     # testbench cover points, one line per hit in each run's covers.txt
     named = {}
@@ -529,16 +564,66 @@ def coverage_report(runs, out_dir):
         if os.path.exists(path):
             with open(path) as handle:
                 for name in handle.read().splitlines():
-                    named[name] = named.get(name, 0) + 1
-    lines.append("")
-    lines.append("testbench cover points")
-    for path, line, text, pattern in python_covers():
-        names = sorted(name for name in named if re.fullmatch(pattern, name))
-        hits = sum(named[name] for name in names)
-        met = met and hits > 0
-        lines.append("%8d  %-40s %s:%d%s" % (hits, '"%s"' % text, path, line, "" if hits else "  FAIL  never hit"))
-        for name in names:
-            lines.append("%8d    %s" % (named[name], name))
+                    named.setdefault(run.block, {})
+                    named[run.block][name] = named[run.block].get(name, 0) + 1
+
+    for block in ("lpm", "rpl"):
+        lines.append("%s line and branch coverage of rtl/olv_%s*.v" % (BLOCK_NAMES[block], block))
+        if not any(block in BLOCKS[run.block] for run in runs):
+            if every_run:
+                lines.append("FAIL  no run of the block in the test lists")
+                met = False
+            else:
+                lines.append("not measured, ONLY selected no run of the block")
+            lines.append("")
+            continue
+        table, block_met = file_table(points, block, excluded, used)
+        lines += table
+        met = met and block_met
+
+        # SVA cover properties, which Verilator writes as user points
+        lines.append("")
+        lines.append("%s checker cover properties" % BLOCK_NAMES[block])
+        for path, line, label in sva_covers(block):
+            found = [hits for (point_path, point_line, _, page, _), (hits, _) in points.items()
+                     if page == "v_user" and point_path == path and point_line == line]
+            hits = sum(found)
+            state = "ok" if hits else ("FAIL  not in the coverage data" if not found else "FAIL  never hit")
+            if (path, line) in excluded:
+                used.add(excluded[(path, line)])
+                state = "excluded, see dv/coverage_exclusions.txt line %d" % excluded[(path, line)]
+            else:
+                met = met and hits > 0
+            note = state if not hits or (path, line) in excluded else ""
+            lines.append("%-24s %8d  %s %s" % (label, hits, "%s:%d" % (path, line), note))
+
+        # the stack bench records its own points apart, so only the
+        # block's own benches count here
+        lines.append("")
+        lines.append("%s testbench cover points" % BLOCK_NAMES[block])
+        block_named = named.get(block, {})
+        for path, line, text, pattern in python_covers(block):
+            names = sorted(name for name in block_named if re.fullmatch(pattern, name))
+            hits = sum(block_named[name] for name in names)
+            met = met and hits > 0
+            lines.append("%8d  %-44s %s:%d%s" % (hits, '"%s"' % text, path, line, "" if hits else "  FAIL  never hit"))
+            for name in names:
+                lines.append("%8d    %s" % (block_named[name], name))
+        lines.append("")
+
+    measured = {block for block in ("lpm", "rpl") if any(block in BLOCKS[run.block] for run in runs)}
+    for number in sorted(set(excluded.values()) - used):
+        path = [place[0] for place in excluded if excluded[place] == number][0]
+        if re.match(r"(rtl|dv/checkers)/olv_(%s)" % "|".join(sorted(measured)), path):
+            lines.append("FAIL  exclusion of dv/coverage_exclusions.txt line %d matches no coverage point" % number)
+            met = False
+    lines.append("exclusions: %d, each with its reason in dv/coverage_exclusions.txt" % len(used))
+
+    if named.get("stack"):
+        lines.append("")
+        lines.append("stack bench points, outside the target")
+        for name in sorted(named["stack"]):
+            lines.append("%8d  %s" % (named["stack"][name], name))
 
     text = "\n".join(lines) + "\n"
     with open(os.path.join(out_dir, "coverage.txt"), "w") as handle:
@@ -549,7 +634,8 @@ def coverage_report(runs, out_dir):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--out", required=True, help="folder of the run folders")
+    parser.add_argument("--out", help="folder of the run folders")
+    parser.add_argument("--list", action="store_true", help="print the names of the selected runs and stop")
     parser.add_argument("--sim", choices=("simulator", "verilator"), default="simulator")
     parser.add_argument("--command", help="simulator command that runs one run folder")
     parser.add_argument("--only", default="", help="keep the runs whose name matches this regular expression")
@@ -557,22 +643,41 @@ def main():
     parser.add_argument("--coverage", action="store_true", help="line, branch and cover-point coverage (Verilator)")
     parser.add_argument("--waves", action="store_true", help="write waves.fst in each run folder (Verilator)")
     args = parser.parse_args()
-    if args.sim == "simulator" and (args.coverage or args.waves or not args.command):
+    if args.sim == "simulator" and (args.coverage or args.waves or not (args.command or args.list)):
         parser.error("the simulator needs --command, and coverage and waves need --sim verilator")
 
     runs = [run for run in read_lists() if re.search(args.only, run.name)]
-    if args.coverage:
-        # Olivares-RPL joins the coverage target when it is complete
-        runs = [run for run in runs if run.block == "lpm"]
+    if args.list:
+        print("\n".join(run.name for run in runs))
+        return 0 if runs else 1
+    if not args.out:
+        parser.error("--out is needed unless --list is given")
     out_dir = os.path.abspath(args.out)
     os.makedirs(out_dir, exist_ok=True)
     started = time.time()
     run_dirs = [run_setup(run, out_dir) for run in runs]
     jobs = max(1, args.jobs)
+    slots = JobSlots()
+
+    def simulate(command):
+        with slots.slot():
+            subprocess.run(command, stdin=subprocess.DEVNULL)
+
+    def build(run, run_dir, jobs):
+        with slots.slot():
+            return verilator_build(run, run_dir, out_dir, args, jobs)
+
+    def verilate(index):
+        build_dir = builds[keys[index]].result()
+        with slots.slot():
+            verilator_run(run_dirs[index], build_dir, args)
+
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         if args.sim == "simulator":
-            commands = [shlex.split(args.command) + [run_dir] for run_dir in run_dirs]
-            list(pool.map(lambda command: subprocess.run(command, stdin=subprocess.DEVNULL), commands))
+            # the pair benches hold the longest runs, so they go first
+            order = sorted(range(len(runs)), key=lambda index: not runs[index].pair)
+            commands = [shlex.split(args.command) + [run_dirs[index]] for index in order]
+            list(pool.map(simulate, commands))
         else:
             # Builds are queued ahead of the runs, biggest first, so a run
             # waits only for a build that is already under way.
@@ -587,9 +692,8 @@ def main():
                     builds[keys[index]] = (runs[index], run_dirs[index])
             build_jobs = max(1, jobs // max(1, min(len(builds), jobs)))
             for key, (run, run_dir) in builds.items():
-                builds[key] = pool.submit(verilator_build, run, run_dir, out_dir, args, build_jobs)
-            finished = [pool.submit(lambda index: verilator_run(run_dirs[index], builds[keys[index]].result(), args), index)
-                        for index in order]
+                builds[key] = pool.submit(build, run, run_dir, build_jobs)
+            finished = [pool.submit(verilate, index) for index in order]
             for future in finished:
                 future.result()
 
@@ -597,7 +701,7 @@ def main():
     print("wall time of the runs: %.0f s" % (time.time() - started))
     ok = failed == 0
     if args.coverage:
-        ok = coverage_report(runs, out_dir) and ok
+        ok = coverage_report(runs, out_dir, not args.only) and ok
     print("%d passed, %d failed" % (passed, failed))
     return 0 if ok else 1
 
