@@ -51,8 +51,11 @@ DRIVEN = """
 
 
 def miter(module, params, found, qualified, assumed):
-    header = "module miter #(parameter LANE_W = 40) (" if params else "module miter ("
-    lines = ["`include \"olv_lpm_defs.vh\"", "", header]
+    block = "rpl" if module.startswith("olv_rpl") else "lpm"
+    header = "module miter ("
+    if params:
+        header = "module miter #(parameter %s) (" % ("NUM_VC = 2" if block == "rpl" else "LANE_W = 40")
+    lines = ["`include \"olv_%s_defs.vh\"" % block, "", header]
     inputs = [(width, name) for kind, width, name in found if kind == "input"]
     lines.append(",\n".join("    input wire %s %s" % (width, name) for width, name in inputs))
     lines += [");", ""]
@@ -94,6 +97,11 @@ def miter(module, params, found, qualified, assumed):
     lines += ["    end", "  end", "", "endmodule", ""]
     return "\n".join(lines)
 
+
+# Olivares-RPL rows whose fault changes only a reset value that no output
+# shows take the unbounded miter too, because eqy matches the register on
+# both sides and sees its reset differ.
+RPL_MITER = {"m63"}
 
 # Olivares-RPL: gold and gate units read with the RAM wrappers as black
 # boxes, so the proof covers the unit's logic and the RAM's inputs.
@@ -149,12 +157,16 @@ def main():
         planted = handle.read()
     if planted == text:
         sys.exit("%s: fault not planted" % row["id"])
-    if module.startswith("olv_rpl"):
+    if module.startswith("olv_rpl") and row["id"] not in RPL_MITER:
         sys.exit(prove_eqy(row, work, original, copy, module, args.jobs))
     with open(os.path.join(work, "mutant.v"), "w") as handle:
         handle.write(re.sub(r"\bmodule %s\b" % module, "module %s_mutant" % module, planted, count=1))
 
-    params = "#(.LANE_W(LANE_W))" if "parameter LANE_W" in text else ""
+    params = ""
+    if "parameter LANE_W" in text:
+        params = "#(.LANE_W(LANE_W))"
+    elif "parameter NUM_VC" in text:
+        params = "#(.NUM_VC(NUM_VC))"
     with open(os.path.join(work, "miter.v"), "w") as handle:
         handle.write(miter(module, params, ports(text, module), QUALIFIED.get(row["id"], {}), ASSUMED.get(row["id"])))
 
