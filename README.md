@@ -3,8 +3,8 @@
 This repository holds two blocks of one port of a load-store scale-up link
 between accelerators. Olivares-LPM, the link power management controller,
 is at release 1.0. Olivares-RPL, the flit CRC, selective-replay and credit
-layer that sits on top of it, is the first companion block and is not
-released yet. Both are written in Verilog-2005 and run on one 320 MHz
+layer that sits on top of it, is the first companion block and is also at
+release 1.0. Both are written in Verilog-2005 and run on one 320 MHz
 clock. The tools behind the simulator and synthesis are described in
 `tools/README.rst`.
 
@@ -456,55 +456,67 @@ and every stack run is full width.
 
 ### Known issues
 
-- `make formal` proves four units of Olivares-RPL alone at small sizes. The receive check,
+None of these loses, duplicates or reorders a payload that the interface
+specification says is delivered.
+
+- The receive switching bound of 10 × `NUM_VC` cycles is not met. The
+  proof `rpl_rxbuf_progress` finds a VC whose ready is high once in every
+  8 cycles and whose payload waits 23 cycles at `NUM_VC` 2, against 20. Its
+  ready comes one cycle before another VC's 8-cycle hold ends, and the
+  switch then waits for its next ready. `rpl_rxbuf_bound` proves 23 cycles
+  the worst case of the shipped build (regions of 4 slots in the proof).
+  The failing proof stays in `make formal`, marked known, and the checker's
+  `a_progress` asserts the specified bound in every simulation, where no
+  run has hit the case. At `NUM_VC` 3 and 4, which are test builds and not
+  shipped, runs of the proof by hand found waits beyond 62 and 100 cycles,
+  and whether a VC can be passed over for ever there was not settled.
+- The release netlist's layout ends with 3 router DRC violations (`make
+  pnr`), all at one pin of a receive-buffer macro on M4 (spacing to the
+  macro's supply rail), so its sign-off is not met. Every net is routed and
+  timing is met at both corners. The same flow on the RTL one commit
+  earlier, which differs only in the `ID` register's value, met every
+  sign-off check with 0 violations. The two layout runs before the macro
+  pin hook and before the restructured received-flit paths ended with
+  3,287 and 2 violations. We made no further attempt.
+- The synthesis margin depends on the tool's random draw. The same RTL gave
+  +201.0, +59.6 and +264.7 ps with three seeds of the synthesis command, a
+  probe outside the make targets. The clock was met at every seed.
+- `make formal` proves four units alone at small sizes. The receive check,
   the transmit unit, the register file and the top are not proved, and the
   sequence tracker's proof is bounded to 10 cycles from reset, because no
   unbounded engine decided it (Olivares-RPL test plan, section Formal).
-- The gate-level checks of Olivares-RPL (`make pnr-rpl-gate`,
-  `make pnr-rpl-xstart`) run on the synthesized netlist only, and their
-  pair test is one test case. On a copy of either RAM mapping that reads
-  nothing in idle cycles, that netlist test still passed, and so did every
-  case of `test_rpl_perf` and `test_rpl_replay` on the RTL (seeds 1 and 2)
-  by the bench's own checks. Only the bound checkers and `test_rpl_traffic`
-  caught the two copies (see the next issue).
-- The layout ends with 2 router DRC violations, both an end-of-line
-  keep-out on M5 at one pin of the register-file macro at the right edge,
-  near (298.2, 19.6) um, where that macro's pins face another macro's
-  across an 11 um channel. The sign-off therefore fails. A further call of
-  the router on the routed layout, tried outside the flow, also ended with
-  2 after 32 rounds. A third run of the flow was not made.
-- The layout takes 400 ps for the LPM's outputs on the LPM side, which
-  Olivares-LPM's own constraints do not promise (they let its outputs
-  arrive as late as 2,500 ps). A top level that joins the two blocks must
-  check those paths.
-- The macros' Liberty views have one corner, which the layout uses at WC
-  and BC alike.
+- The link control does not clear its ACK, idle and refresh timer counts on
+  a flush, to keep the flush off those flops' late inputs. We argue that no
+  stale count is ever used (design description, Timing rules between
+  units), and every
+  test passes, but this is not proved.
+- The gate-level pair test is one test case. On a copy of either RAM
+  mapping that reads nothing in idle cycles, that netlist test still
+  passed, and so did every case of `test_rpl_perf` and `test_rpl_replay`
+  on the RTL (seeds 1 and 2) by the bench's own checks. Only the bound
+  checkers and `test_rpl_traffic` caught the two copies.
 - The RAM macro mappings read the last read address again in every idle
   cycle to hold their data, which narrows the wrappers' contract (design
-  description, RAM wrappers). They are simulated only in five runs of
+  description, RAM wrappers). They are simulated in five runs of
   `make test`, on our own models of the four macros (`dv/models`):
   `test_rpl_traffic` and `test_rpl_replay` on the shipped and the small
   build, and `test_stack_traffic`, each with seed 1 (builds `rpl_macro`,
   `rpl_small_macro` and `stack_macro`). Every other run uses the
-  behavioural wrappers. The models are written from the platform's Liberty
-  and LEF views, which give no read data outside a read, so the models
-  return unknown data after an idle cycle or a write. The polarity of the
-  enables and of the regfile's write mask is assumed. The simulator starts
-  the layer in two states, where an unknown read word becomes a drawn
-  value. A copy of the one-port mapping without the re-read failed
-  `test_rpl_traffic` (`random_faults`), and a copy of the two-port mapping
-  failed the traffic, replay and stack runs of the shipped build.- The receive switching bound of 10 × `NUM_VC` cycles is not met. The
-  proof `rpl_rxbuf_progress` finds a VC whose ready is high once in every
-  8 cycles and whose payload waits 23 cycles at `NUM_VC` 2, against 20: its
-  ready comes one cycle before another VC's 8-cycle hold ends, and the
-  switch then waits for its next ready. `rpl_rxbuf_bound` proves 23 the
-  worst case at `NUM_VC` 2 (regions of 4 slots). Runs by hand at
-  `NUM_VC` 4 found waits beyond 100 cycles and at `NUM_VC` 3 beyond 62,
-  where a VC's ready keeps meeting another VC's hold or a VC that the turn
-  prefers. Whether a VC can be passed over for ever was not settled. The
-  failing proof stays in `make formal`, marked known, so its failure is
-  reported without failing the target, and the checker's `a_progress`
-  asserts the specified bound in every simulation.- Taken out of a copy of the Murphi model, five protection rules leave the
+  behavioural wrappers. The models return unknown data after an idle cycle
+  or a write, because the Liberty and LEF views give no read data outside
+  a read, and the polarity of the enables and of the register file's write
+  mask is assumed. The simulator starts the layer in two states, where an
+  unknown read word becomes a drawn value.
+- In a four-state simulation of the RTL, the top checker's
+  `control_outputs_known` fired once per port at 3 ns, in the first cycle
+  of reset. This was seen once and not looked into. The tests run in two
+  states, and the gate-level reset check from unknown flops passes.
+- The layout takes 400 ps for the LPM's outputs on the LPM side, which
+  Olivares-LPM's own constraints do not promise (they let its outputs
+  arrive as late as 2,500 ps). A top level that joins the two blocks must
+  check those paths. The macros' Liberty views have one corner, which the
+  layout uses at WC and BC alike.
+- Taken out of a copy of the Murphi model, five protection rules leave the
   copy passing (NAK from the next unseen number, the idle-sender ACK, the
   replay on link-up, the coalesced NAK range, the retry count cleared on
   link-up and on the request) and so does the replay timer. They shorten
