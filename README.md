@@ -488,8 +488,7 @@ specification says is delivered.
 - The link control does not clear its ACK, idle and refresh timer counts on
   a flush, to keep the flush off those flops' late inputs. We argue that no
   stale count is ever used (design description, Timing rules between
-  units), and every
-  test passes, but this is not proved.
+  units), and every test passes, but this is not proved.
 - The gate-level pair test is one test case. On a copy of either RAM
   mapping that reads nothing in idle cycles, that netlist test still
   passed, and so did every case of `test_rpl_perf` and `test_rpl_replay`
