@@ -324,8 +324,8 @@ values.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
-| Logic, RAM macros aside, ASAP7 | under 110,000 cells and 5,000 flops | 61,468 cells, 3,711 flops | `make synth-rpl` |
-| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +201.0 ps | `make synth-rpl` |
+| Logic, RAM macros aside, ASAP7 | under 110,000 cells and 5,000 flops | 61,378 cells, 3,711 flops | `make synth-rpl` |
+| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +212.4 ps (before the received-flit paths were restructured: −141.8 ps at this aim, +112.6 ps only at an aim of 93 % of the period) | `make synth-rpl` |
 | RAM macros | few enough for the flow's macro placer | 10 `fakeram7_256x256` (replay), 39 `fakeregfile_128x64` (receive) | `make synth-rpl` |
 | Transmit path alone (`olv_rpl_tx` with its CRC) | no negative slack | 29,525 cells, 2,561 flops, +587.7 ps | `make synth-rpl-tx` |
 | Receive path alone (receive check, sequence tracker, receive buffer) | no negative slack | 22,144 cells, 540 flops, 39 macros, +412.2 ps | `make synth-rpl-rx` |
@@ -339,7 +339,7 @@ values.
 | Receive VC progress, worst case over consumers ready once in every 8 cycles (`NUM_VC` 2, regions of 4 slots) | 10 × `NUM_VC` = 20 cycles | 23 cycles (the proved worst case), not met (see Known issues) | `make formal` |
 | Self-checking tests, pair bench and unit benches | all pass | 648 passed, 0 failed, none marked known (86 runs, four on the RAM macro mappings) | `make test` |
 | Self-checking tests, stack bench | all pass | 31 passed, 0 failed (15 runs, all at full width, one on the RAM macro mappings) | `make test` |
-| Formal proofs of Olivares-RPL | every one passes | 9 of 10 jobs pass: 3 k-induction proofs, 1 PDR proof, 1 proof bounded to 10 cycles and 4 cover tasks, and `rpl_rxbuf_progress` fails | `make formal` |
+| Formal proofs of Olivares-RPL | every one passes | 9 of 10 jobs pass: 3 k-induction proofs, 1 PDR proof, 1 proof bounded to 10 cycles and 4 cover tasks, and `rpl_rxbuf_progress` fails, marked known (see Known issues) | `make formal` |
 | Line coverage of `rtl/olv_rpl*.v` | 90 % | 100 % (319 of 319), with the CRC's elaboration-time functions excluded (94.1 %, 319 of 339, without) | `make coverage` |
 | Branch coverage of `rtl/olv_rpl*.v` | 90 % | 100 % (234 of 234) | `make coverage` |
 | Cover points (checker `cover property` and testbench) | every one hit | 48 of 49 checker points and 22 of 22 testbench points hit, and the one-port RAM's `read_after_write` excluded as unreachable | `make coverage` |
@@ -356,13 +356,13 @@ Synthesis per unit (`make synth-rpl`, ASAP7 RVT, slow corner):
 
 | Unit | Cells | Flops |
 |---|---|---|
-| Transmit (`olv_rpl_tx`, with its CRC tree) | 25,783 | 2,561 |
-| Receive check (`olv_rpl_rx`, with its CRC tree) | 26,516 | 1 |
-| Sequence tracker (`olv_rpl_seq`) | 4,132 | 325 |
-| Register file (`olv_rpl_regs`) | 1,577 | 315 |
-| Receive buffer (`olv_rpl_rxbuf`, its 39 macros counted as cells) | 1,423 | 214 |
-| Link control (`olv_rpl_link`) | 1,220 | 201 |
-| Replay buffer (`olv_rpl_replay`, its 10 macros counted as cells) | 845 | 94 |
+| Transmit (`olv_rpl_tx`, with its CRC tree) | 25,762 | 2,561 |
+| Receive check (`olv_rpl_rx`, with its CRC tree) | 26,483 | 1 |
+| Sequence tracker (`olv_rpl_seq`) | 4,106 | 325 |
+| Register file (`olv_rpl_regs`) | 1,572 | 315 |
+| Receive buffer (`olv_rpl_rxbuf`, its 39 macros counted as cells) | 1,421 | 214 |
+| Link control (`olv_rpl_link`) | 1,219 | 201 |
+| Replay buffer (`olv_rpl_replay`, its 10 macros counted as cells) | 843 | 94 |
 | Top | 21 | 0 |
 
 Synthesis aims at the full 3,125 ps period. The worst path runs from
@@ -370,7 +370,7 @@ Synthesis aims at the full 3,125 ps period. The worst path runs from
 layer's flush, and on to the freed count last sent for VC 0 in the link
 control. Nets with many readers that are not register inputs, such as the
 flush, are left unbuffered until layout, so the reported slack can differ
-from the synthesis tool's own layout estimate (+222 ps on this run). See
+from the synthesis tool's own layout estimate (+281 ps on this run). See
 `tools/` for the tool and its settings.
 
 The layout figures come from the second layout run of the Olivares-RPL
