@@ -340,10 +340,10 @@ values.
 | Self-checking tests, pair bench and unit benches | all pass | 648 passed, 0 failed, none marked known (86 runs, four on the RAM macro mappings) | `make test` |
 | Self-checking tests, stack bench | all pass | 31 passed, 0 failed (15 runs, all at full width, one on the RAM macro mappings) | `make test` |
 | Formal proofs of Olivares-RPL | every one passes | 9 of 10 jobs pass: 3 k-induction proofs, 1 PDR proof, 1 proof bounded to 10 cycles and 4 cover tasks, and `rpl_rxbuf_progress` fails, marked known (see Known issues) | `make formal` |
-| Line coverage of `rtl/olv_rpl*.v` | 90 % | 100 % (319 of 319), with the CRC's elaboration-time functions excluded (94.1 %, 319 of 339, without) | `make coverage` |
-| Branch coverage of `rtl/olv_rpl*.v` | 90 % | 100 % (234 of 234) | `make coverage` |
+| Line coverage of `rtl/olv_rpl*.v` | 90 % | 100 % (322 of 322), with the CRC's elaboration-time functions excluded | `make coverage` |
+| Branch coverage of `rtl/olv_rpl*.v` | 90 % | 100 % (242 of 242) | `make coverage` |
 | Cover points (checker `cover property` and testbench) | every one hit | 48 of 49 checker points and 22 of 22 testbench points hit, and the one-port RAM's `read_after_write` excluded as unreachable | `make coverage` |
-| Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent (m43, m45), 2 waived (m41, m60) | `make mutants` |
+| Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent (m43, m45, m63), 1 waived (m60); rows m34, m37 and m41 left the count because their lines are gone, and m62 to m64 were drawn in their place | `make mutants` |
 | Setup WNS and TNS at WC, BC | 0 ps or more | +300.6 ps and 0 ps at WC, +481.0 ps and 0 ps at BC | `make pnr` |
 | Hold WNS at WC, BC | 0 ps or more | +59.5 ps at WC, +35.4 ps at BC | `make pnr` |
 | Routing | every net routed, no router DRC violation | 121,892 nets routed, none open, 2 violations (not met) | `make pnr` |
@@ -615,23 +615,14 @@ that N jobs run at a time in all, and make prints the output of each step
 whole when the step ends. A failing step fails CI, and the other steps
 still run to their end.
 
-The steps took this much CPU time, measured on an 8-core machine that was
-running other work at the same time:
-
-| Step | CPU time | Measured with |
-|---|---|---|
-| Lint | 18 s | `make lint` |
-| Tests on the simulator | 1,770 s (240 s of wall time on 8 jobs) | `make test JOBS=8` |
-| Coverage of both blocks | 2,109 s | `make coverage JOBS=2` |
-| Formal proofs of Olivares-LPM | 177 s, of which the longest proof took 142 s | `make formal JOBS=2` |
-| Planted faults with their proofs | 2,473 s | `make mutants JOBS=2` |
-
-Together they come to about 6,550 s. The make line of `.ci/run` with two
-jobs in place of N (`make -k -j2 --output-sync=target lint elab test
-coverage formal mutants`) passed every step in 52 minutes and used 6,424 s
-of CPU time, which is about 14 minutes on 8 cores, against an aim of half
-an hour for the whole of `.ci/run`. `.ci/run` itself on 8 cores has not
-been timed yet.
+`.ci/run` on a clean clone with an empty HOME passed in 24 minutes on
+8 cores (its make line ended after 1,451 s), against an aim of half an
+hour, while a layout equivalence check used four more threads of the same
+machine. The longest single jobs are two planted-fault proofs (m45 and
+m17, 451 s and 284 s there) and the switching bound proof of Olivares-RPL
+(561 s). With two jobs in place of N, on the same busy machine and before
+the Olivares-RPL proofs were added, the make line took 52 minutes, so a
+2-core machine would pass CI's two-hour limit but not the half-hour aim.
 
 `TOP=olv_lpm_regs` (or another unit) runs `lint` and `elab` on that unit
 alone. Every output goes under `build/` (`BUILD=dir` moves it).
