@@ -302,6 +302,7 @@ schedule, the NAK rules, replay merging and the retry count), so it was
 reviewed again by a second reviewer with no part in it, working from the
 requirements, the plan and the specification alone. Rows R8 to R16 are that
 review's findings, fixed in the specification and the RTL.
+Row R17 was found later by a formal proof, with no fix yet.
 
 The Murphi model of the protocol is run by ``make model``. Top-level tests
 run on the pair bench (two layers joined through a flit-channel model), and
@@ -491,3 +492,15 @@ unit benches are named by their folder.
        flits.
      - Unit bench rpl_txr (retry count against its model),
        ``test_rpl_review`` (r4_retry_limit).
+   * - R17
+     - The receive switching bound of 10 × ``NUM_VC`` cycles was argued, not
+       proved. The proof finds a VC whose ready is high once in every 8
+       cycles waiting 23 cycles at ``NUM_VC`` 2: its ready comes one cycle
+       before the presented VC's 8-cycle hold ends, and the switched-in
+       payload then waits for its next ready. At ``NUM_VC`` 3 and 4 runs by
+       hand found waits beyond 62 and 100 cycles.
+     - medium
+     - None yet. The bound stays as specified and the miss is a known
+       issue. 23 cycles is proved the worst case of the shipped build.
+     - ``make formal`` (``rpl_rxbuf_progress``, failing and marked known,
+       and ``rpl_rxbuf_bound``).

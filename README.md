@@ -344,10 +344,10 @@ values.
 | Branch coverage of `rtl/olv_rpl*.v` | 90 % | 100 % (242 of 242) | `make coverage` |
 | Cover points (checker `cover property` and testbench) | every one hit | 48 of 49 checker points and 22 of 22 testbench points hit, and the one-port RAM's `read_after_write` excluded as unreachable | `make coverage` |
 | Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent (m43, m45, m63), 1 waived (m60); rows m34, m37 and m41 left the count because their lines are gone, and m62 to m64 were drawn in their place | `make mutants` |
-| Setup WNS and TNS at WC, BC | 0 ps or more | +300.6 ps and 0 ps at WC, +481.0 ps and 0 ps at BC | `make pnr` |
-| Hold WNS at WC, BC | 0 ps or more | +59.5 ps at WC, +35.4 ps at BC | `make pnr` |
-| Routing | every net routed, no router DRC violation | 121,892 nets routed, none open, 2 violations (not met) | `make pnr` |
-| Die, cell and macro area | none | die 320 x 320 um (102,400 um2), cells 12,642 um2 (20.8 % of the core beside the macros), 49 macros 38,885 um2 | `make pnr` |
+| Setup WNS and TNS at WC, BC | 0 ps or more | +336.8 ps and 0 ps at WC, +485.9 ps and 0 ps at BC | `make pnr` |
+| Hold WNS at WC, BC | 0 ps or more | +38.0 ps at WC, +29.4 ps at BC | `make pnr` |
+| Routing | every net routed, no router DRC violation | 116,075 nets routed, none open, 3 violations (not met; 0 on the RTL before the `ID` value changed, see Known issues) | `make pnr` |
+| Die, cell and macro area | none | die 320 x 320 um (102,400 um2), cells 12,158 um2 (20.0 % of the core beside the macros), 49 macros 38,885 um2 | `make pnr` |
 | Routed netlist against the RTL, macros compared at their pins | equivalent | equivalent, with the 49 macros compared at 8,364 pins | `make pnr` |
 | Gate-level pair test of the synthesized netlist, both layers, from unknown flops (`test_rpl_perf` `corrupt_recovery`, seed 1) | passes | passed: 382 payloads in 4,331 ns (about 1,080 cycles), each corrupt and dropped flit delivered after 40 cycles | `make pnr-rpl-gate` |
 | Control outputs after reset from unknown flops | all known | all known for 64 cycles after reset, synthesized netlist | `make pnr-rpl-xstart` |
@@ -373,12 +373,8 @@ flush, are left unbuffered until layout, so the reported slack can differ
 from the synthesis tool's own layout estimate (+281 ps on this run). See
 `tools/` for the tool and its settings.
 
-The layout figures come from the second layout run of the Olivares-RPL
-steps of `make pnr` on the RTL of this release, with the synthesis step's
-slack check passed over (as `make -o pnr-rpl-synth pnr-rpl` does), because
-that synthesis misses the clock by 15.5 ps (see Known issues). On four
-cores of a busy machine the layout took 18 minutes and the equivalence
-check 54 minutes.
+The layout figures come from `make pnr` on the release RTL. The layout
+took 7 minutes on four cores, and the equivalence check EQ_TIME.
 
 ### Layout
 
@@ -409,8 +405,10 @@ through vias that break the M4 spacing rules to the macro's own supply
 rails, which run 0.024 um from the pins. Our first run ended with 3,287
 violations, about 2,800 of them on six such macros. A hook after macro
 placement (`syn/layout_macro_pins.tcl`) now moves every macro by less than
-half a track so that its pins lie halfway between two M5 tracks. The second
-run ended with 2 violations.
+half a track so that its pins lie halfway between two M5 tracks. The
+second run ended with 2 violations, the run after the received-flit paths
+were restructured with none, and the run on the release RTL with 3, all at
+one pin of a receive-buffer macro (see Known issues).
 
 As for Olivares-LPM, port delays count from the clock at our own flops,
 and the reset is timed from clock tree synthesis on. The constraint file
@@ -428,8 +426,9 @@ gives the reason for each value.
 An output delay of 2,500 ps means that the output must reach the pin
 625 ps after the clock. The minimum delays stand for a launching flop at
 the pin (34 ps of clock-to-Q at BC) and a capturing flop with 20 ps of
-hold. The worst setup path at WC runs from `s_flit_data` through the
-receive CRC check to the credit registers of the link control. The clock
+hold. In the release run the worst setup path at WC leaves the output
+register of the transmit unit for `m_flit_data` (+336.8 ps), whose
+constraint gives 2,500 ps to Olivares-LPM. The clock
 tree is about 600 ps deep at WC.
 
 ### Stack bench
