@@ -266,7 +266,7 @@ a Python flit-channel model and in unit benches (see `doc/rpl_test_plan.rst`).
 
 - 2,560-bit flits with a 64-bit header, a 2,464-bit payload and a CRC-32C
   computed in one cycle at each end.
-- One to four VCs (`NUM_VC`), a replay buffer of `REPLAY_DEPTH` flits in a
+- One to four VCs (`NUM_VC`, two in the shipped build), a replay buffer of `REPLAY_DEPTH` flits in a
   one-port RAM and a receive buffer of `RX_DEPTH` payloads in a 1R1W RAM,
   split into one region per VC by registers. Both RAMs sit behind wrappers
   that synthesis maps to the ASAP7 RAM macros.
@@ -282,8 +282,9 @@ a Python flit-channel model and in unit benches (see `doc/rpl_test_plan.rst`).
   asks the LPM for one retraining until the acknowledgement advances.
 - Per-VC credits with cumulative returns that alternate between changed and
   all VCs, and a credit refresh. In-order delivery per VC at one payload a
-  cycle, where a stalled consumer never blocks another VC for more than 8
-  cycles at a time.
+  cycle. A stalled consumer holds up another VC whose consumer is ready at
+  least once in every 8 cycles for at most 23 cycles in the shipped build
+  (proved, against a specified 20, see Known issues).
 - The quiesce acknowledgement that the LPM's L1 handshake waits for, held
   low while anything is in flight, owed or presented.
 - APB3 registers with interrupt status and event counters, and a C header,
