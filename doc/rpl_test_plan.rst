@@ -239,14 +239,14 @@ give X, so only the mappings' re-read of the last address keeps
 ``rd_data``. The register-file model writes under its bit mask.
 
 The synthesized netlist of the shipped build runs with the cell models and the
-same macro models, starting from unknown flops and RAM words. ``make pnr-rpl-
-gate`` runs ``test_rpl_perf`` ``corrupt_recovery`` (seed 1) with both layers
-netlists. ``make pnr-rpl-xstart`` releases the synthesized and the routed
-netlist from reset with their inputs at rest and checks that every control
-output (valids, readies, credits, ``m_rx_vc``, ``tl_up``, ``tl_flushed``, the
-quiesce acknowledgement, the retraining request, the APB ready and error, and
-the interrupt) is known from the last edge in reset through 64 cycles after
-it.
+same macro models, starting from unknown flops and RAM words. ``make
+pnr-rpl-gate`` runs ``test_rpl_perf`` ``corrupt_recovery`` (seed 1) with both
+layers netlists. ``make pnr-rpl-xstart`` releases the synthesized and the
+routed netlist from reset with their inputs at rest and checks that every
+control output (valids, readies, credits, ``m_rx_vc``, ``tl_up``,
+``tl_flushed``, the quiesce acknowledgement, the retraining request, the APB
+ready and error, and the interrupt) is known from the last edge in reset
+through 64 cycles after it.
 
 Formal
 ------
