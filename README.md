@@ -351,7 +351,7 @@ values.
 | Die, cell and macro area | none | die 320 x 320 um (102,400 um2), cells 12,158 um2 (20.0 % of the core beside the macros), 49 macros 38,885 um2 | `make pnr` |
 | Routed netlist against the RTL, macros compared at their pins | equivalent | equivalent, with the 49 macros compared at 8,364 pins | `make pnr` |
 | Gate-level pair test of the synthesized netlist, both layers, from unknown flops (`test_rpl_perf` `corrupt_recovery`, seed 1) | passes | passed: 382 payloads in 4,331 ns (about 1,080 cycles), each corrupt and dropped flit delivered after 40 cycles | `make pnr-rpl-gate` |
-| Control outputs after reset from unknown flops | all known | all known for 64 cycles after reset, synthesized netlist | `make pnr-rpl-xstart` |
+| Control outputs after reset from unknown flops | all known | all known for 64 cycles after reset, synthesized and routed netlist | `make pnr-rpl-xstart` |
 
 Synthesis per unit (`make synth-rpl`, ASAP7 RVT, slow corner):
 
