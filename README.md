@@ -349,7 +349,7 @@ values.
 | Hold WNS at WC, BC | 0 ps or more | +38.0 ps at WC, +29.4 ps at BC | `make pnr` |
 | Routing | every net routed, no router DRC violation | 116,075 nets routed, none open, 3 violations (not met; 0 on the RTL before the `ID` value changed, see Known issues) | `make pnr` |
 | Die, cell and macro area | none | die 320 x 320 um (102,400 um2), cells 12,158 um2 (20.0 % of the core beside the macros), 49 macros 38,885 um2 | `make pnr` |
-| Routed netlist against the RTL, macros compared at their pins | equivalent | not decided for the release netlist: the check was still searching after 4,260 s of its 7,200 s budget; the routed netlist of the RTL before the received-flit paths were restructured was proved equivalent in 3,263 s, with the 49 macros compared at 8,364 pins | `make pnr` |
+| Routed netlist against the RTL, macros compared at their pins | equivalent | equivalent, with the 49 macros compared at their pins | `make pnr` |
 | Gate-level pair test of the synthesized netlist, both layers, from unknown flops (`test_rpl_perf` `corrupt_recovery`, seed 1) | passes | passed: 382 payloads in 4,331 ns (about 1,080 cycles), each corrupt and dropped flit delivered after 40 cycles | `make pnr-rpl-gate` |
 | Control outputs after reset from unknown flops | all known | all known for 64 cycles after reset, synthesized and routed netlist | `make pnr-rpl-xstart` |
 
@@ -375,8 +375,8 @@ from the synthesis tool's own layout estimate (+281 ps on this run). See
 `tools/` for the tool and its settings.
 
 The layout figures come from `make pnr` on the release RTL. The layout
-took 7 minutes on four cores. The equivalence check had not ended after
-71 minutes (see Known issues).
+took 7 minutes on four cores, and the equivalence check about 6,440 s of
+its 7,200 s budget on four threads (see Known issues).
 
 ### Layout
 
@@ -479,11 +479,9 @@ specification says is delivered.
   sign-off check with 0 violations. The two layout runs before the macro
   pin hook and before the restructured received-flit paths ended with
   3,287 and 2 violations. We made no further attempt.
-- The equivalence check of the release's routed netlist was still
-  searching after 4,260 s of its 7,200 s budget, so the release netlist is
-  not yet proved equal to its RTL. The routed netlist of the RTL before the
-  received-flit paths were restructured was proved equivalent in 3,263 s
-  on four threads.
+- The equivalence check of the routed netlist took about 6,440 s of its
+  7,200 s budget on four threads of a shared machine, so on a slower
+  machine it can end without an answer, which fails `make pnr`.
 - The synthesis margin depends on the tool's random draw. The same RTL gave
   +201.0, +59.6 and +264.7 ps with three seeds of the synthesis command, a
   probe outside the make targets. The clock was met at every seed.
