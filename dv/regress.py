@@ -30,6 +30,9 @@ BUILDS = {
     "rpl_vc1": {"NUM_VC": 1, "REPLAY_DEPTH": 128, "RX_DEPTH": 128},
     "rpl_vc4": {"NUM_VC": 4, "REPLAY_DEPTH": 128, "RX_DEPTH": 128},
     "rpl_small": {"NUM_VC": 2, "REPLAY_DEPTH": 32, "RX_DEPTH": 32},
+    # Olivares-MTL: the shipped build and the small test build
+    "mtl": {"NUM_TAGS": 256, "ID_W": 10, "CPL_DEPTH": 64},
+    "mtl_small": {"NUM_TAGS": 32, "ID_W": 4, "CPL_DEPTH": 8},
     # two complete ports, each an Olivares-RPL over an Olivares-LPM
     "stack": {"HAS_L0S": 1, "HAS_X2": 1, "HAS_RESIDENCY": 1, "NUM_VC": 2, "REPLAY_DEPTH": 128, "RX_DEPTH": 128},
 }
@@ -43,10 +46,12 @@ for macro_build, plain_build in MACRO_BUILDS.items():
     BUILDS[macro_build] = BUILDS[plain_build]
 
 # pair testbench top and design top of each block
-PAIR_TOPS = {"lpm": "olv_lpm_pair_tb", "rpl": "olv_rpl_pair_tb", "stack": "olv_stack_tb"}
-DESIGN_TOPS = {"lpm": "olv_lpm", "rpl": "olv_rpl", "stack": "olv_port_tb"}
-BLOCKS = {"lpm": ["lpm"], "rpl": ["rpl"], "stack": ["lpm", "rpl"]}
-BLOCK_NAMES = {"lpm": "Olivares-LPM", "rpl": "Olivares-RPL"}
+PAIR_TOPS = {"lpm": "olv_lpm_pair_tb", "rpl": "olv_rpl_pair_tb", "mtl": "olv_mtl_pair_tb", "stack": "olv_stack_tb"}
+DESIGN_TOPS = {"lpm": "olv_lpm", "rpl": "olv_rpl", "mtl": "olv_mtl", "stack": "olv_port_tb"}
+BLOCKS = {"lpm": ["lpm"], "rpl": ["rpl"], "mtl": ["mtl"], "stack": ["lpm", "rpl"]}
+BLOCK_NAMES = {"lpm": "Olivares-LPM", "rpl": "Olivares-RPL", "mtl": "Olivares-MTL"}
+# blocks whose coverage is measured against the target
+COVERAGE_BLOCKS = ("lpm", "rpl")
 
 TARGET = 90.0
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage_exclusions.txt")
@@ -63,6 +68,8 @@ VERILATOR_MAKEFLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0"
 def block_of(build):
     if build.startswith("stack"):
         return "stack"
+    if build.startswith("mtl"):
+        return "mtl"
     return "rpl" if build.startswith("rpl") else "lpm"
 
 
@@ -88,8 +95,9 @@ class Run:
                 raise ValueError("%s: unknown build %s" % (where, name))
         self.build_a, self.build_b = builds
         self.block = block_of(self.build_a)
-        if block_of(self.build_b) != self.block or (self.block == "rpl") != (self.lane_w is None):
-            raise ValueError("%s: an Olivares-RPL build takes LANE_W '-', an Olivares-LPM build a number" % where)
+        if block_of(self.build_b) != self.block or (self.block in ("rpl", "mtl")) != (self.lane_w is None):
+            raise ValueError("%s: an Olivares-RPL or Olivares-MTL build takes LANE_W '-', an Olivares-LPM build a number"
+                             % where)
 
     @property
     def name(self):
@@ -464,15 +472,18 @@ def python_covers(block):
     """Every bench.cover call of the block's testbenches, as (file, line,
     name, pattern): a formatted name matches any text in place of its
     fields. A file is Olivares-RPL's when its name or its bench folder
-    begins with rpl_."""
+    begins with rpl_, and Olivares-MTL's when it begins with mtl_."""
     found = []
     call = re.compile(r"\bbench\.cover\(\s*(['\"])(.*?)\1")
     paths = glob.glob(os.path.join(ROOT, "dv", "env", "*.py")) + glob.glob(os.path.join(ROOT, "dv", "tests", "*.py"))
     paths += glob.glob(os.path.join(ROOT, "dv", "unit", "*", "*.py"))
     for path in sorted(paths):
-        rpl = bool(re.match(r"(test_)?rpl_", os.path.basename(path))) or \
-            os.path.basename(os.path.dirname(path)).startswith("rpl_")
-        if rpl != (block == "rpl"):
+        owner = "lpm"
+        for name in ("rpl", "mtl"):
+            if re.match(r"(test_)?%s_" % name, os.path.basename(path)) or \
+                    os.path.basename(os.path.dirname(path)).startswith(name + "_"):
+                owner = name
+        if owner != block:
             continue
         with open(path) as handle:
             for number, line in enumerate(handle, 1):
@@ -567,7 +578,7 @@ def coverage_report(runs, out_dir, every_run):
                     named.setdefault(run.block, {})
                     named[run.block][name] = named[run.block].get(name, 0) + 1
 
-    for block in ("lpm", "rpl"):
+    for block in COVERAGE_BLOCKS:
         lines.append("%s line and branch coverage of rtl/olv_%s*.v" % (BLOCK_NAMES[block], block))
         if not any(block in BLOCKS[run.block] for run in runs):
             if every_run:
@@ -611,7 +622,7 @@ def coverage_report(runs, out_dir, every_run):
                 lines.append("%8d    %s" % (block_named[name], name))
         lines.append("")
 
-    measured = {block for block in ("lpm", "rpl") if any(block in BLOCKS[run.block] for run in runs)}
+    measured = {block for block in COVERAGE_BLOCKS if any(block in BLOCKS[run.block] for run in runs)}
     for number in sorted(set(excluded.values()) - used):
         path = [place[0] for place in excluded if excluded[place] == number][0]
         if re.match(r"(rtl|dv/checkers)/olv_(%s)" % "|".join(sorted(measured)), path):
@@ -647,6 +658,10 @@ def main():
         parser.error("the simulator needs --command, and coverage and waves need --sim verilator")
 
     runs = [run for run in read_lists() if re.search(args.only, run.name)]
+    if args.coverage:
+        # Olivares-MTL is not yet measured against the coverage target, so
+        # its runs stay out of the coverage step to keep CI short.
+        runs = [run for run in runs if run.block != "mtl"]
     if args.list:
         print("\n".join(run.name for run in runs))
         return 0 if runs else 1

@@ -1,0 +1,3 @@
+`verilator_config
+
+// Lint waivers of the Olivares-MTL RTL. Each one gives its reason.
