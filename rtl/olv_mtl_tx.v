@@ -140,6 +140,7 @@ module olv_mtl_tx (
   reg [NUM_VC-1:0] add_ok;
   reg [NUM_VC-1:0] claim_ok;
   reg [NUM_VC-1:0] want_claim;
+  reg [NUM_VC-1:0] ready_now;
   reg [NUM_VC-1:0] ready_if_idle;
   reg [NUM_VC-1:0] ready_if_sent;
   reg              field_free;
@@ -167,13 +168,13 @@ module olv_mtl_tx (
 
       // When both VCs claim a free field, the VC that claimed it last waits.
       for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
-        if (outcome == 1) begin
-          ready_if_sent[vc] = slot_ok[vc] && (!msg_field[vc] || add_ok[vc] ||
-                              (claim_ok[vc] && !(want_claim[1-vc] && claimed_reg == vc[0])));
-        end else begin
-          ready_if_idle[vc] = slot_ok[vc] && (!msg_field[vc] || add_ok[vc] ||
-                              (claim_ok[vc] && !(want_claim[1-vc] && claimed_reg == vc[0])));
-        end
+        ready_now[vc] = slot_ok[vc] && (!msg_field[vc] || add_ok[vc] ||
+                        (claim_ok[vc] && !(want_claim[1-vc] && claimed_reg == vc[0])));
+      end
+      if (outcome == 1) begin
+        ready_if_sent = ready_now;
+      end else begin
+        ready_if_idle = ready_now;
       end
     end
   end
@@ -196,7 +197,7 @@ module olv_mtl_tx (
   reg [  NUM_VC-1:0] claim;
   reg [   LANES-1:0] new_lanes;
   reg [  WAIT_W-1:0] wait_count;
-  reg [NUM_VC*4-1:0] slot_load;
+  reg [NUM_VC*NUM_SLOTS-1:0] slot_load;
 
   always @(*) begin
     new_lanes = {LANES{1'b0}};

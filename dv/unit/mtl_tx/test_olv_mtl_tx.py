@@ -508,3 +508,35 @@ async def test_masked_write(dut):
     assert bench.model.owner == 1 and not bench.model.flits[0]
     await bench.drain()
     dut._log.info("masked writes sent whole")
+
+
+@cocotb.test()
+async def test_pack_wait(dut):
+    """A lone READ behind a stream of data flits on VC 1 yields for exactly PACK_WAIT cycles, then goes."""
+    bench = await new_bench(dut)
+    bench.credits = [16, 16]
+    for pack_wait in (0, 1, 4, 15):
+        bench.pack_wait = pack_wait
+        # keep a can-go-now flit on VC 1 in every cycle
+        for _ in range(3):
+            bench.offer(1, bench.message(1, READ_DATA, lines=(0, 4), errors=False))
+            await bench.step(returns=[0, 1])
+        bench.offer(0, bench.message(0, READ))
+        taken_at = None
+        sent_at = None
+        for _ in range(pack_wait + 8):
+            if not bench.queues[1] and bench.offered[1] is None:
+                bench.offer(1, bench.message(1, READ_DATA, lines=(0, 4), errors=False))
+            before = bench.taken[0]
+            await bench.step(returns=[1, 1])
+            if taken_at is None and bench.taken[0] > before:
+                taken_at = bench.cycle - 1
+            if bench.last_sent == 0:
+                sent_at = bench.cycle - 1
+                break
+        assert taken_at is not None and sent_at is not None, "PACK_WAIT %d: READ never sent" % pack_wait
+        # it first yields in the cycle after it is taken
+        dut._log.info("PACK_WAIT %d: READ taken in cycle %d, sent in cycle %d", pack_wait, taken_at, sent_at)
+        assert sent_at == taken_at + 1 + pack_wait, "PACK_WAIT %d: sent %d cycles after it was taken" % (
+            pack_wait, sent_at - taken_at)
+        await bench.drain()
