@@ -121,8 +121,8 @@ module olv_mtl_req #(
   reg  [        NUM_TAGS-1:0] timeout_mark_reg;
   reg  [        NUM_TAGS-1:0] reset_mark_reg;
   reg  [NUM_TAGS*LIMIT_W-1:0] age_reg;
-  reg  [   NUM_TAGS*OP_W-1:0] op_table_reg;
-  reg  [   NUM_TAGS*ID_W-1:0] id_table_reg;
+  wire [   NUM_TAGS*OP_W-1:0] op_table;
+  wire [   NUM_TAGS*ID_W-1:0] id_table;
   wire [        NUM_TAGS-1:0] outstanding_next;
   wire [        NUM_TAGS-1:0] quarantined_next;
   wire [        NUM_TAGS-1:0] timeout_mark_next;
@@ -202,6 +202,7 @@ module olv_mtl_req #(
   reg  [            ID_W-1:0] out_id_reg;
   reg  [        STATUS_W-1:0] out_status_reg;
   reg  [          DATA_W-1:0] out_data_reg;
+  wire                        data_clk;
   reg                         prefer_local_reg;
   wire                        out_load;
   wire                        link_wait;
@@ -334,8 +335,8 @@ module olv_mtl_req #(
   assign rsp_type = rsp_header[`OLV_MTL_H_TYPE];
   assign rsp_tag = rsp_header[TAG_W+3:4];
   assign rsp_one_hot = {{(NUM_TAGS - 1) {1'b0}}, 1'b1} << rsp_tag;
-  assign rsp_op = op_table_reg[rsp_tag*OP_W+:OP_W];
-  assign rsp_id = id_table_reg[rsp_tag*ID_W+:ID_W];
+  assign rsp_op = op_table[rsp_tag*OP_W+:OP_W];
+  assign rsp_id = id_table[rsp_tag*ID_W+:ID_W];
   assign rsp_outstanding = outstanding_reg[rsp_tag];
   assign rsp_quarantined = quarantined_reg[rsp_tag];
   assign rsp_reset_mark = reset_mark_reg[rsp_tag];
@@ -361,7 +362,7 @@ module olv_mtl_req #(
   assign tag_wait = reset_any || timeout_any;
   assign local_one_hot = reset_any ? lowest_one(reset_mark_reg) : lowest_one(timeout_mark_reg);
   assign local_tag = one_hot_index(local_one_hot);
-  assign local_tag_id = id_table_reg[local_tag*ID_W+:ID_W];
+  assign local_tag_id = id_table[local_tag*ID_W+:ID_W];
 
   // response register arbitration
   // Each load that serves one class makes the other class first for the next
@@ -437,13 +438,18 @@ module olv_mtl_req #(
   end
 
   // Data is loaded with link responses only, since local answers carry none.
-  always @(posedge clk) begin
-    if (load_link) begin
-      if (rsp_atomic) begin
-        out_data_reg <= {{(DATA_W - 64) {1'b0}}, rsp_header[`OLV_MTL_H_OLD_VALUE]};
-      end else begin
-        out_data_reg <= rsp_data;
-      end
+  // The register is clock-gated, which saves an enable mux on each of its bits.
+  olv_mtl_clock_gate u_data_gate (
+      .clk      (clk),
+      .enable   (load_link),
+      .gated_clk(data_clk)
+  );
+
+  always @(posedge data_clk) begin
+    if (rsp_atomic) begin
+      out_data_reg <= {{(DATA_W - 64) {1'b0}}, rsp_header[`OLV_MTL_H_OLD_VALUE]};
+    end else begin
+      out_data_reg <= rsp_data;
     end
   end
 
@@ -465,6 +471,9 @@ module olv_mtl_req #(
       wire [LIMIT_W-1:0] age;
       wire [  LIMIT_W:0] age_step;
       wire               aging;
+      wire               entry_clk;
+      reg  [   OP_W-1:0] op_entry_reg;
+      reg  [   ID_W-1:0] id_entry_reg;
 
       assign alloc_here = accept_send && alloc_one_hot[tag];
       assign local_here = load_tag && local_one_hot[tag];
@@ -489,12 +498,20 @@ module olv_mtl_req #(
                                               ((aging && (age != LIMIT_MAX)) ?
                                                age_step[LIMIT_W-1:0] : age);
 
-      always @(posedge clk) begin
-        if (alloc_here) begin
-          op_table_reg[tag*OP_W+:OP_W] <= s_req_op;
-          id_table_reg[tag*ID_W+:ID_W] <= s_req_id;
-        end
+      // each entry of the tables has its own clock gate
+      olv_mtl_clock_gate u_entry_gate (
+          .clk      (clk),
+          .enable   (alloc_here),
+          .gated_clk(entry_clk)
+      );
+
+      always @(posedge entry_clk) begin
+        op_entry_reg <= s_req_op;
+        id_entry_reg <= s_req_id;
       end
+
+      assign op_table[tag*OP_W+:OP_W] = op_entry_reg;
+      assign id_table[tag*ID_W+:ID_W] = id_entry_reg;
     end
   endgenerate
 
