@@ -50,6 +50,7 @@ module olv_mtl_req_checker #(
     input logic                          accept_send,
     input logic                          accept_answer,
     input logic                          answer_here,
+    input logic [ `OLV_MTL_STATUS_W-1:0] answer_status,
     input logic                          wait_expired,
     input logic                          answer_valid_reg,
     input logic                          link_wait,
@@ -236,7 +237,7 @@ module olv_mtl_req_checker #(
   cover property (s_req_valid && !answer_here && free_tags == '0);
 
   c_wait_timeout :
-  cover property (accept_answer && wait_expired && !answer_here);
+  cover property (accept_answer && answer_status == `OLV_MTL_ST_TIMEOUT);
 
   c_timeout_taken :
   cover property (load_tag && !reset_any);
@@ -327,6 +328,7 @@ bind olv_mtl_req olv_mtl_req_checker #(
     .accept_send     (accept_send),
     .accept_answer   (accept_answer),
     .answer_here     (answer_here),
+    .answer_status   (answer_status),
     .wait_expired    (wait_expired),
     .answer_valid_reg(answer_valid_reg),
     .link_wait       (link_wait),
