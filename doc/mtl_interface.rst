@@ -486,8 +486,8 @@ The receive unit drops a message, counts it in ``CNT_MALFORMED`` and sets
 * slot 0 of the flit is EMPTY (the flit counts as one malformed message),
 * an earlier slot of its flit is EMPTY,
 * its lanes overlap the lanes of an earlier message of its flit,
-* a WRITE_MASKED is not in slot 0 (the WRITE_MASKED in slot 0 owns the
-  whole flit, so its slots 1 to 3 are never read as messages),
+* a WRITE_MASKED is not in slot 0 (a WRITE_MASKED in slot 0 owns the
+  whole flit on either VC, so its slots 1 to 3 are never read as messages),
 * a request's first line plus its line count exceeds 4,
 * an ATOMIC's operation is above 9 or its address is not aligned to its
   size,
@@ -495,8 +495,10 @@ The receive unit drops a message, counts it in ``CNT_MALFORMED`` and sets
   ADDRESS_ERROR or MEMORY_ERROR, or a READ_DATA's first line plus its line
   count exceeds 4.
 
-A request dropped as malformed gets no response from this port, so its
-requester answers it with TIMEOUT.
+Only well-formed messages claim lanes for the overlap check. EMPTY slots
+after the last message are padding and are not counted. A request dropped
+as malformed gets no response from this port, so its requester answers it
+with TIMEOUT.
 
 Transmit packer
 ---------------
@@ -534,7 +536,22 @@ carries data or holds four messages.
 
 So the packer adds no latency on an idle link, and on a link busy with data
 flits in one direction's other VC it gathers header-only messages into
-flits of up to four.
+flits of up to four. ``PACK_WAIT`` counts clock cycles from the first cycle
+the flit was passed over, whether or not a flit was sent in them. With
+``PACK_WAIT`` 0 a header-only flit never yields, so a stream of header-only
+messages on one VC can hold back the other VC's data flits for as long as
+it lasts.
+
+When both VCs want the free data field in one cycle, the VC that took it
+last waits (VC 0 wins the first such case after reset). A VC may take the
+data field in the cycle the other VC's flit that holds it is sent, under
+its own credit rule. Lanes that no message of a flit uses carry whatever
+the data field holds, and header slots after the last message are zero.
+While ``tl_flushed`` is high nothing is presented on ``s_tx``, and with
+nothing to send ``s_tx_vc`` reads 1. The packer's readies to the requester
+and the completer depend on the other producer's message when both want the
+free data field in one cycle, so neither producer may make its valid depend
+on its ready.
 
 Receive
 -------
@@ -544,7 +561,9 @@ is empty or its last message leaves in this cycle. Messages leave one per
 cycle per VC, in slot order, each to its consumer: VC 0 requests to the
 completer and VC 1 responses to the requester. The first message of a flit
 can leave in the cycle after the flit transfers. A malformed message leaves
-without reaching its consumer. On ``tl_flushed`` both registers are emptied
+without reaching its consumer. The completer gets the header, the whole
+data field and payload bits 359 to 104 as the mask, which means something
+only for a WRITE_MASKED. On ``tl_flushed`` both registers are emptied
 and no message leaves in that cycle.
 
 Requester tags and timeouts
@@ -596,6 +615,13 @@ response arrives or the layer is flushed.
 A request waiting at ``s_req`` counts ticks in the same way from the first
 cycle it is presented, and when the count reaches ``LIMIT`` it is answered
 with TIMEOUT, counted in ``CNT_TIMEOUT`` and raising ``IRQ_STATUS.TIMEOUT``.
+A request answered locally gets BAD_REQUEST if it is bad, otherwise
+LINK_DOWN if the link is down or requests are disabled, otherwise TIMEOUT.
+
+The tick counter runs from reset, so the first tick comes ``TICK`` cycles
+after reset, and a tick in the cycle a request is accepted does not count
+for it. Ages stop at 7. Lowering ``LIMIT`` below the age of an OUTSTANDING
+tag makes its TIMEOUT pending at the next tick.
 
 Response port
 ~~~~~~~~~~~~~
@@ -604,8 +630,11 @@ Response port
 classes: link responses, and local responses (LINK_RESET, then TIMEOUT of a
 tag, then answers to requests at ``s_req``, in that order of priority within
 the class, lowest tag first among tags). When both classes have a response
-waiting and the register can load, they take turns, so each class gets at
-least every second load. The register loads in a cycle where it is empty or
+waiting and the register can load, they take turns (after each load the
+other class goes first at the next one), so each class gets at least every
+second load. A local answer to a request at ``s_req`` waits in one holding
+place of its own and goes straight into the response register when nothing
+else is waiting. The register loads in a cycle where it is empty or
 its response is taken. On an idle port a link response is on ``m_rsp`` 2
 cycles after its flit transfers on ``m_rx``, and a local answer to a request
 at ``s_req`` is on ``m_rsp`` in the cycle after the request is accepted.
@@ -764,7 +793,10 @@ no message, the receive unit empties both registers, every OUTSTANDING tag
 gets a pending LINK_RESET, every QUARANTINED tag becomes FREE, and every
 completer entry at memory becomes an orphan. LINK_RESET responses then
 leave through the response register, lowest tag first, and each tag becomes
-FREE when its LINK_RESET is taken. ``tl_up`` is low in the cycle of the
+FREE when its LINK_RESET is taken. A flush drops pending TIMEOUTs, so
+their tags get LINK_RESET instead, and a TIMEOUT taken into the response
+register in the cycle of the pulse stands, its tag becoming FREE without a
+LINK_RESET. ``tl_up`` is low in the cycle of the
 pulse, so new requests are answered with LINK_DOWN until the replay layer is
 up again.
 
