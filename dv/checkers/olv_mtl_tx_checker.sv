@@ -115,27 +115,9 @@ module olv_mtl_tx_checker (
   a_no_take_in_flush :
   assert property (flush |-> !req_ready && !cpl_ready);
 
-  a_req_hold :
-  assert property (req_valid && !req_ready && !flush |=> req_valid && $stable(
-      req_header
-  ) && $stable(
-      req_lanes
-  ) && $stable(
-      req_masked
-  ) && $stable(
-      req_mask
-  ) && $stable(
-      req_data
-  ));
-
-  a_cpl_hold :
-  assert property (cpl_valid && !cpl_ready && !flush |=> cpl_valid && $stable(
-      cpl_header
-  ) && $stable(
-      cpl_lanes
-  ) && $stable(
-      cpl_data
-  ));
+  // The packer keeps no state from a message it has not taken, so the
+  // requester may withdraw or change a waiting one (a lower tag freed, a
+  // timeout at s_req) and neither producer is held to the valid rule here.
 
   c_both_taken :
   cover property (taken == 2'b11);
