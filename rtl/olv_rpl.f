@@ -12,3 +12,4 @@ rtl/olv_rpl_rx.v
 rtl/olv_rpl_rxbuf.v
 rtl/olv_rpl_seq.v
 rtl/olv_rpl_tx.v
+rtl/olv_rpl_write_decode.v

@@ -3,10 +3,10 @@
 // We write each new DATA payload into its VC's region of a 1R1W RAM at its
 // slot and set the slot's valid bit, and each region delivers in slot order
 // from its head, whatever order the flits arrived in. The RAM's held read
-// data is the payload on m_rx, and we read the next one ahead in the cycle
-// the presented one transfers or when nothing is presented. We switch to
-// another VC's head only when the presented VC is not ready, the other one
-// is, and the presented payload has been on the port for SWITCH_HOLD cycles.
+// data is the payload on m_rx. We read the next head, round robin among the
+// VCs whose consumer is ready, in the cycle the presented payload transfers
+// or when nothing is presented, and at once when the presented VC is not
+// ready and another VC with a head waiting is.
 
 `include "olv_rpl_defs.vh"
 
@@ -44,10 +44,6 @@ module olv_rpl_rxbuf #(
   localparam CNT_W = `OLV_RPL_CNT_W;
   localparam PAYLOAD_W = `OLV_RPL_PAYLOAD_W;
   localparam ADDR_W = $clog2(RX_DEPTH);
-  localparam SWITCH_HOLD = 8;
-  localparam AGE_W = $clog2(SWITCH_HOLD);
-  // the hold is a power of two, so its last age is all ones
-  localparam [AGE_W-1:0] AGE_LAST = {AGE_W{1'b1}};
 
   // region bases and last slots
   reg     [NUM_VC*ADDR_W-1:0] base_reg;
@@ -73,12 +69,6 @@ module olv_rpl_rxbuf #(
   reg     [       ADDR_W-1:0] present_slot_next;
   reg     [       ADDR_W-1:0] present_addr_reg;
   reg     [       ADDR_W-1:0] present_addr_next;
-  reg     [       NUM_VC-1:0] passed_reg;
-  reg     [       NUM_VC-1:0] passed_next;
-  reg     [        AGE_W-1:0] age_reg;
-  reg     [        AGE_W-1:0] age_next;
-  reg     [         VC_W-1:0] turn_reg;
-  reg     [         VC_W-1:0] turn_next;
 
   // The bases follow local_size one cycle late. local_size changes only when
   // the layer leaves DISABLED, and the first write comes after the INIT
@@ -127,22 +117,15 @@ module olv_rpl_rxbuf #(
 
   assign slot_busy = valid_reg[write_addr];
 
-  // The slot written is decoded in rows and columns of 16, and rx_write,
-  // which comes late, gates only the rows, not every valid bit.
-  localparam COLUMN = 16;
-  localparam COLUMN_W = 4;
-  localparam ROWS = RX_DEPTH / COLUMN;
-
-  wire [    ROWS-1:0] write_row = {{(ROWS - 1) {1'b0}}, rx_write} << write_addr[ADDR_W-1:COLUMN_W];
-  wire [  COLUMN-1:0] write_column = {{(COLUMN - 1) {1'b0}}, 1'b1} << write_addr[COLUMN_W-1:0];
   wire [RX_DEPTH-1:0] write_mask;
 
-  genvar row;
-  generate
-    for (row = 0; row < ROWS; row = row + 1) begin : g_write_row
-      assign write_mask[row*COLUMN+:COLUMN] = write_column & {COLUMN{write_row[row]}};
-    end
-  endgenerate
+  olv_rpl_write_decode #(
+      .WIDTH(RX_DEPTH)
+  ) u_write_decode (
+      .write(rx_write),
+      .index(write_addr),
+      .mask (write_mask)
+  );
 
   // candidates: the slot each VC would read next
   reg [NUM_VC*ADDR_W-1:0] read_addr;
@@ -180,53 +163,26 @@ module olv_rpl_rxbuf #(
 
   wire              transfer = |(present_onehot & m_rx_ready);
   wire              open_all = !present_reg || transfer;
+  wire [NUM_VC-1:0] ready_ok = read_ok & m_rx_ready;
 
-  // A payload is kept for SWITCH_HOLD cycles even when its VC is not ready.
-  // The switched-in payload appears a cycle after the decision, so without
-  // the hold two VCs whose readys take turns out of phase can be replaced
-  // by each other for ever. A VC whose ready comes back within the hold
-  // always transfers. The presented VC needs no mask here, since its ready
-  // is low whenever a switch is considered.
-  wire              held = (age_reg != AGE_LAST);
-  wire [NUM_VC-1:0] switch_ok = held ? {NUM_VC{1'b0}} : m_rx_ready;
-  // A VC replaced by a switch is passed over until its ready is next high,
-  // so a stalled consumer costs the others one hold and not one per turn.
-  wire [NUM_VC-1:0] eligible = read_ok & (open_all ? ~passed_reg : switch_ok);
+  // A VC whose consumer is not ready is read only when nothing is presented
+  // or left after a transfer, and no ready VC has a head waiting. While a
+  // payload is presented to a consumer that is not ready, only a ready VC
+  // can replace it, so the presented VC itself is never in ready_ok then.
+  wire [NUM_VC-1:0] eligible = (open_all && ready_ok == {NUM_VC{1'b0}}) ? read_ok : ready_ok;
   wire              read = |eligible;
   wire              switch = read && !open_all;
 
-  // VCs passed over after a switch
-  always @(*) begin
-    passed_next = passed_reg & ~m_rx_ready;
-    if (switch) begin
-      passed_next = passed_next | (present_onehot & ~m_rx_ready);
-    end
-  end
-
-  // presentation age, from 0 in the first cycle on the port
-  always @(*) begin
-    if (read) begin
-      age_next = {AGE_W{1'b0}};
-    end else if (held) begin
-      age_next = age_reg + 1'b1;
-    end else begin
-      age_next = age_reg;
-    end
-  end
-
-  // Round robin from the VC after the last one read in its turn. A VC that
-  // is replaced has had its turn, and the VC brought in by the switch does
-  // not take one. Counting from the last transfer instead lets a stalled VC
-  // ahead of a VC with alternating ready pass its turn on to a third VC
-  // for ever.
-  reg [VC_W-1:0] pick;
-  reg            pick_found;
+  // Round robin from the VC after the one last read, which present_vc_reg
+  // keeps even when nothing is presented.
+  reg  [  VC_W-1:0] pick;
+  reg               pick_found;
 
   always @(*) begin
     pick = {VC_W{1'b0}};
     pick_found = 1'b0;
     for (v = 0; v < NUM_VC; v = v + 1) begin
-      if (!pick_found && eligible[v] && v[VC_W-1:0] > turn_reg) begin
+      if (!pick_found && eligible[v] && v[VC_W-1:0] > present_vc_reg) begin
         pick = v[VC_W-1:0];
         pick_found = 1'b1;
       end
@@ -268,7 +224,6 @@ module olv_rpl_rxbuf #(
     present_vc_next = present_vc_reg;
     present_slot_next = present_slot_reg;
     present_addr_next = present_addr_reg;
-    turn_next = turn_reg;
 
     // Per-VC fields are selected by comparison, so a VC number past NUM_VC
     // never indexes beyond the vectors.
@@ -294,7 +249,6 @@ module olv_rpl_rxbuf #(
     end
 
     if (read) begin
-      turn_next = switch ? present_vc_reg : pick;
       for (v = 0; v < NUM_VC; v = v + 1) begin
         if (pick == v[VC_W-1:0]) begin
           read_slot_next[v*ADDR_W+:ADDR_W] = pick_slot_inc;
@@ -316,9 +270,6 @@ module olv_rpl_rxbuf #(
       present_vc_reg <= {VC_W{1'b0}};
       present_slot_reg <= {ADDR_W{1'b0}};
       present_addr_reg <= {ADDR_W{1'b0}};
-      age_reg <= {AGE_W{1'b0}};
-      passed_reg <= {NUM_VC{1'b0}};
-      turn_reg <= {VC_W{1'b0}};
     end else begin
       valid_reg <= valid_next;
       read_slot_reg <= read_slot_next;
@@ -327,9 +278,6 @@ module olv_rpl_rxbuf #(
       present_vc_reg <= present_vc_next;
       present_slot_reg <= present_slot_next;
       present_addr_reg <= present_addr_next;
-      age_reg <= age_next;
-      passed_reg <= passed_next;
-      turn_reg <= turn_next;
     end
   end
 

@@ -41,18 +41,28 @@ module olv_rpl_rxbuf_checker #(
 
   logic [MAX_VC-1:0] ready_all;
   logic transfer;
+  logic [MAX_VC-1:0] taken;
   logic cleared_q;
   logic [MAX_VC-1:0] ready_q;
+  logic [MAX_VC-1:0] taken_q;
   logic [NUM_VC*CNT_W-1:0] freed_q;
 
   assign ready_all = MAX_VC'(m_rx_ready);
   assign transfer  = m_rx_valid && ready_all[m_rx_vc];
+  assign taken     = transfer ? MAX_VC'(1) << m_rx_vc : '0;
 
   always_ff @(posedge clk) begin
     cleared_q <= !rst_n || flush;
     ready_q   <= ready_all;
+    taken_q   <= taken;
     freed_q   <= freed;
   end
+
+  // A consumer breaks the receive rule when its ready falls without a
+  // transfer of its VC, flush or reset in the cycle before.
+  logic rule_broken;
+
+  assign rule_broken = !cleared_q && (ready_q & ~ready_all & ~taken_q) != '0;
 
   // own head pointer per VC, from the transfers seen
   logic [ADDR_W-1:0] head[MAX_VC];
@@ -89,49 +99,45 @@ module olv_rpl_rxbuf_checker #(
     end
   end
 
-  // cycles the presented payload has been on the port, this one included
-  logic present_kept;
-  logic [`OLV_RPL_VC_W-1:0] present_vc_q;
-  logic [3:0] shown;
-  logic [3:0] shown_q;
-
-  assign shown = (present_kept && m_rx_vc == present_vc_q) ?
-      ((shown_q == 4'd8) ? shown_q : shown_q + 4'd1) : 4'd1;
-
-  always_ff @(posedge clk) begin
-    present_kept <= rst_n && m_rx_valid && !transfer && !flush;
-    present_vc_q <= m_rx_vc;
-    shown_q <= shown;
-  end
-
-  // Cycles each VC's head has waited without a transfer, and whether its
-  // ready stayed low for 8 cycles in a row meanwhile.
-  localparam int BOUND = 10 * NUM_VC;
+  // Each VC's head waiting with its consumer ready, and the cycles it has
+  // waited so far. A wait that sees the rule broken after its first cycle
+  // is void.
+  localparam int LIMIT = (NUM_VC > 2) ? NUM_VC - 1 : 1;
 
   logic [NUM_VC-1:0] head_full;
-  logic [NUM_VC-1:0] head_out;
-  logic [5:0] wait_count[NUM_VC];
-  logic [2:0] quiet[NUM_VC];
-  logic [NUM_VC-1:0] gap_seen;
+  logic [NUM_VC-1:0] waiting;
+  logic [NUM_VC-1:0] void_now;
+  logic [NUM_VC-1:0] void_q;
+  logic [2:0] wait_count[NUM_VC];
 
   always_comb begin
     for (int v = 0; v < NUM_VC; v++) begin
       head_full[v] = !last_reg[v*CNT_W+CNT_W-1] &&
           valid_reg[ADDR_W'(base_reg[v*ADDR_W+:ADDR_W] + head[v])];
-      head_out[v] = transfer && int'(m_rx_vc) == v;
+      waiting[v] = head_full[v] && m_rx_ready[v];
+      void_now[v] = wait_count[v] != '0 && (void_q[v] || rule_broken);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int v = 0; v < NUM_VC; v++) begin
-      if (!rst_n || flush || !head_full[v] || head_out[v]) begin
+      if (!rst_n || flush || !waiting[v] || taken[v]) begin
         wait_count[v] <= '0;
-        gap_seen[v] <= 1'b0;
+        void_q[v] <= 1'b0;
       end else begin
         wait_count[v] <= (wait_count[v] == '1) ? wait_count[v] : wait_count[v] + 1'b1;
-        gap_seen[v] <= gap_seen[v] || (quiet[v] == 3'd7 && !m_rx_ready[v]);
+        void_q[v] <= void_now[v];
       end
-      quiet[v] <= m_rx_ready[v] ? 3'd0 : (quiet[v] == 3'd7) ? quiet[v] : quiet[v] + 3'd1;
+    end
+  end
+
+  // heads waiting with their consumer ready, other than the presented one
+  logic [MAX_VC-1:0] ready_heads;
+
+  always_comb begin
+    ready_heads = '0;
+    for (int v = 0; v < NUM_VC; v++) begin
+      ready_heads[v] = waiting[v] && !(m_rx_valid && int'(m_rx_vc) == v);
     end
   end
 
@@ -172,7 +178,7 @@ module olv_rpl_rxbuf_checker #(
   a_freed_on_transfer :
   assert property (!cleared_q |-> (freed_moved != '0) == $past(transfer));
 
-  // presented payload held until it transfers, or replaced by a ready VC
+  // presented payload held until it transfers, or replaced by a VC that was ready
   a_present_hold :
   assert property (m_rx_valid && !transfer && !flush |=> m_rx_valid && (($stable(
       m_rx_vc
@@ -199,10 +205,15 @@ module olv_rpl_rxbuf_checker #(
       CNT_W'(rx_slot) <= last_reg[rx_vc*CNT_W+:CNT_W] && !last_reg[rx_vc*CNT_W+CNT_W-1] |->
       slot_busy == held[write_addr]);
 
-  // a switch only after the hold, to a VC that was ready while the presented one was not
-  a_switch_hold :
-  assert property (m_rx_valid && !transfer && !flush ##1 m_rx_vc != $past(m_rx_vc) |->
-      $past(shown) == 4'd8 && !$past(ready_all[$past(m_rx_vc)]));
+  // a payload whose consumer is not ready is replaced at once by a ready VC's head
+  a_switch_at_once :
+  assert property (m_rx_valid && !transfer && !flush && ready_heads != '0 |=>
+      m_rx_valid && m_rx_vc != $past(m_rx_vc) && ready_q[m_rx_vc]);
+
+  // after a transfer or with nothing presented, a ready VC's head goes first
+  a_ready_first :
+  assert property ((!m_rx_valid || transfer) && !flush && ready_heads != '0 |=>
+      m_rx_valid && ready_q[m_rx_vc]);
 
   // the presented payload is its VC's head and still held
   a_present_head :
@@ -235,10 +246,11 @@ module olv_rpl_rxbuf_checker #(
   cover property (transfer && flush);
 
   for (genvar v = 0; v < NUM_VC; v++) begin : g_vc
-    // The interface specification's switching bound. The proof
-    // rpl_rxbuf_progress finds a wait of 23 cycles at NUM_VC 2.
-    a_progress :
-    assert property (head_full[v] && !gap_seen[v] |-> wait_count[v] <= 6'(BOUND));
+    a_bound :
+    assert property (waiting[v] && !void_now[v] |-> wait_count[v] <= 3'(LIMIT));
+
+    c_bound_reached :
+    cover property (waiting[v] && taken[v] && wait_count[v] == 3'(LIMIT));
 
     c_transfer :
     cover property (transfer && m_rx_vc == v);

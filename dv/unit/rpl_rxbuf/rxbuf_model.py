@@ -2,9 +2,6 @@
 
 FREED_MOD = 512
 
-# cycles a payload is presented before another VC may replace it
-SWITCH_HOLD = 8
-
 
 class RxbufModel:
     """Regions, valid slots, heads and the presented payload.
@@ -31,8 +28,7 @@ class RxbufModel:
         self.present_vc = 0
         self.present_addr = 0
         self.present_data = None
-        self.age = 0
-        self.passed = [False] * self.num_vc
+        # last VC read, where the round robin starts
         self.turn = 0
 
     def reset(self):
@@ -71,13 +67,12 @@ class RxbufModel:
 
         # which heads may be read in this cycle
         if not self.present or transfer:
-            # a VC replaced by a switch waits for its ready before its turn
-            candidates = [v for v in range(self.num_vc)
-                          if self.sizes[v] > 0 and self.address(v, heads[v]) in valid and not self.passed[v]]
-        elif self.age < SWITCH_HOLD - 1:
-            # a payload stays presented for SWITCH_HOLD cycles
-            candidates = []
+            # ready consumers first, the others only when no ready one waits
+            waiting = [v for v in range(self.num_vc)
+                       if self.sizes[v] > 0 and self.address(v, heads[v]) in valid]
+            candidates = [v for v in waiting if ready[v]] or waiting
         else:
+            # a consumer that is not ready gives way at once to a ready one
             candidates = [v for v in range(self.num_vc)
                           if v != self.present_vc and ready[v] and self.head_valid(v)]
 
@@ -101,20 +96,13 @@ class RxbufModel:
         else:
             if transfer:
                 self.freed[self.present_vc] = (self.freed[self.present_vc] + 1) % FREED_MOD
-            passed = [self.passed[v] and not ready[v] for v in range(self.num_vc)]
-            if pick is not None and self.present and not transfer and not ready[self.present_vc]:
-                passed[self.present_vc] = True
-            self.passed = passed
             if pick is not None:
-                # a replaced VC has had its turn, the one brought in takes none
-                self.turn = self.present_vc if self.present and not transfer else pick
-                self.age = 0
+                self.turn = pick
                 self.present = True
                 self.present_vc = pick
                 self.present_addr = self.address(pick, heads[pick])
                 self.present_data = read_data
             else:
-                self.age = min(self.age + 1, SWITCH_HOLD - 1)
                 self.present = self.present and not transfer
             self.valid = valid
             self.heads = heads

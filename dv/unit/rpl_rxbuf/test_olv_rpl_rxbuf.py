@@ -18,11 +18,10 @@ PAYLOAD_W = 2464
 # receive buffer depth of each test build
 DEPTHS = {"rpl": 128, "rpl_vc1": 128, "rpl_vc4": 128, "rpl_small": 32}
 
-# A VC with its head valid whose ready is high at least once in every 8
-# cycles transfers within this many cycles, as the interface specification
-# states for the receive switching rule.
-def progress_bound(num_vc):
-    return 10 * num_vc
+# A VC whose head is waiting with its consumer ready in cycle t transfers
+# by cycle t + receive_bound(NUM_VC), while every consumer keeps the rule.
+def receive_bound(num_vc):
+    return max(num_vc - 1, 1)
 
 
 class Bench:
@@ -46,6 +45,16 @@ class Bench:
         self.checks = 0
         self.full_seen = [0] * self.num_vc
         self.last_valid = 0
+        self.bound = receive_bound(self.num_vc)
+        # consumer state: ready driven last cycle, and free to fall after a
+        # transfer of the VC, a flush or a reset
+        self.ready = [0] * self.num_vc
+        self.free = [True] * self.num_vc
+        # waits against the bound, and stalls of a waiting head
+        self.since = [None] * self.num_vc
+        self.longest = [0] * self.num_vc
+        self.stalled = [0] * self.num_vc
+        self.longest_stall = [0] * self.num_vc
         self.clear_sender()
 
     def clear_sender(self):
@@ -77,10 +86,28 @@ class Bench:
         self.dut.rst_n.value = 1
         self.model.reset()
         self.clear_sender()
+        self.clear_waits()
         await ReadOnly()
         assert int(self.dut.m_rx_valid.value) == 0, "m_rx_valid high after reset"
         assert int(self.dut.rxbuf_empty.value) == 1, "rxbuf_empty low after reset"
         assert int(self.dut.freed.value) == 0, "freed counts not cleared by reset"
+
+    def clear_waits(self):
+        self.free = [True] * self.num_vc
+        self.since = [None] * self.num_vc
+        self.stalled = [0] * self.num_vc
+
+    def consumer(self, rates):
+        """Readys that keep the consumer rule: a ready VC stays ready until
+        its payload transfers, and a VC that is not ready rises with its
+        rate in each cycle. A rate of 0 stalls the VC."""
+        ready = []
+        for vc in range(self.num_vc):
+            if self.ready[vc] and not self.free[vc]:
+                ready.append(1)
+            else:
+                ready.append(int(self.rng.random() < rates[vc]))
+        return ready
 
     # sizes and sender
     def random_sizes(self):
@@ -115,8 +142,8 @@ class Bench:
         flush that took it there. Two idle cycles let the bases settle."""
         await self.step(flush=1)
         self.sizes = list(sizes)
-        for _ in range(2):
-            await self.step()
+        await self.step(ready=[0] * self.num_vc)
+        await self.step()
 
     def has_credit(self, vc):
         return self.sizes[vc] > 0 and self.used[vc] - self.delivered[vc] < self.sizes[vc]
@@ -135,9 +162,13 @@ class Bench:
 
     # one cycle
     async def step(self, write=None, ready=None, flush=0, probe=None):
-        """Drives one cycle and returns the VC that transferred, or None."""
+        """Drives one cycle and returns the VC that transferred, or None.
+        Without ready, every consumer keeps its ready of the last cycle."""
         dut = self.dut
-        ready = ready if ready is not None else [0] * self.num_vc
+        ready = list(ready) if ready is not None else list(self.ready)
+        for vc in range(self.num_vc):
+            assert ready[vc] or self.free[vc] or not self.ready[vc], \
+                "cycle %d: bench dropped the ready of VC %d without a transfer" % (self.cycle, vc)
         await FallingEdge(dut.clk)
         if write is not None:
             vc, slot, payload = write
@@ -182,6 +213,14 @@ class Bench:
                 assert not want, "%s: bench wrote a busy slot" % label
         self.checks += 1
 
+        # waits from a head waiting with its consumer ready to its transfer
+        heads = [model.head_valid(vc) for vc in range(self.num_vc)]
+        for vc in range(self.num_vc):
+            if self.since[vc] is None and heads[vc] and ready[vc]:
+                self.since[vc] = self.cycle
+            self.stalled[vc] = self.stalled[vc] + 1 if heads[vc] and not ready[vc] else 0
+            self.longest_stall[vc] = max(self.longest_stall[vc], self.stalled[vc])
+
         data = model.present_data
         done = model.step(write, ready, flush, self.sizes)
         if done is not None:
@@ -189,8 +228,21 @@ class Bench:
             assert data == want, "%s: VC %d delivered out of order" % (label, done)
             self.delivered[done] += 1
             self.transfers[done] += 1
+            assert self.since[done] is not None, "%s: VC %d transferred without a waiting head" % (label, done)
+            wait = self.cycle - self.since[done]
+            self.longest[done] = max(self.longest[done], wait)
+            assert wait <= self.bound, "%s: VC %d transferred %d cycles after its head waited ready, bound %d" % (
+                label, done, wait, self.bound)
+            self.since[done] = None
+        for vc in range(self.num_vc):
+            assert self.since[vc] is None or self.cycle - self.since[vc] < self.bound, \
+                "%s: VC %d has waited past the bound of %d cycles" % (label, vc, self.bound)
+        self.ready = ready
+        self.free = [bool(flush) or done == vc for vc in range(self.num_vc)]
         if flush:
             self.clear_sender()
+            self.since = [None] * self.num_vc
+            self.stalled = [0] * self.num_vc
         for vc in range(self.num_vc):
             stored = self.used[vc] - self.delivered[vc] - len(self.pending[vc])
             if self.sizes[vc] > 1 and stored == self.sizes[vc]:
@@ -225,9 +277,12 @@ async def new_bench(dut):
     return bench
 
 
+RATES = [0.0, 0.0, 0.02, 0.2, 0.5, 0.9, 1.0]
+
+
 @cocotb.test()
 async def test_random_traffic(dut):
-    """Out-of-order writes, random readys, flushes and resets in mid-traffic."""
+    """Out-of-order writes, random consumers that keep the rule and stall for long stretches, flushes and resets."""
     bench = await new_bench(dut)
     rng = bench.rng
     flushes = resets = 0
@@ -235,7 +290,7 @@ async def test_random_traffic(dut):
         await bench.set_sizes(bench.random_sizes())
         send_rate = rng.choice([0.3, 0.7, 1.0])
         write_rate = rng.choice([0.4, 0.8, 1.0])
-        ready_rate = [rng.choice([0.0, 0.2, 0.5, 0.9, 1.0]) for _ in range(bench.num_vc)]
+        ready_rate = [rng.choice(RATES) for _ in range(bench.num_vc)]
         for _ in range(600):
             for vc in range(bench.num_vc):
                 if bench.has_credit(vc) and rng.random() < send_rate:
@@ -244,9 +299,10 @@ async def test_random_traffic(dut):
             loaded = [vc for vc in range(bench.num_vc) if bench.pending[vc]]
             if loaded and rng.random() < write_rate:
                 write = bench.take_pending(rng.choice(loaded))
-            if rng.random() < 0.05:
-                ready_rate = [rng.choice([0.0, 0.2, 0.5, 0.9, 1.0]) for _ in range(bench.num_vc)]
-            ready = [int(rng.random() < rate) for rate in ready_rate]
+            # one VC's consumer changes its rate now and then
+            if rng.random() < 0.01:
+                ready_rate[rng.randrange(bench.num_vc)] = rng.choice(RATES)
+            ready = bench.consumer(ready_rate)
             roll = rng.random()
             if roll < 0.003:
                 resets += 1
@@ -263,12 +319,14 @@ async def test_random_traffic(dut):
         # the buffer must come back empty with every region refilled
         assert bench.model.empty
     total = sum(bench.transfers)
-    dut._log.info("%d cycles, %d transfers %s, full regions %s, %d flushes, %d resets", bench.cycle, total,
-                  bench.transfers, bench.full_seen, flushes, resets)
+    dut._log.info("%d cycles, %d transfers %s, full regions %s, longest stalls %s, longest waits %s (bound %d), "
+                  "%d flushes, %d resets", bench.cycle, total, bench.transfers, bench.full_seen,
+                  bench.longest_stall, bench.longest, bench.bound, flushes, resets)
     assert flushes > 0 and resets > 0
     for vc in range(bench.num_vc):
         assert bench.transfers[vc] > 100, "VC %d moved only %d payloads" % (vc, bench.transfers[vc])
         assert bench.full_seen[vc] > 0, "VC %d never had a full region" % vc
+        assert bench.longest_stall[vc] >= 100, "VC %d never stalled for 100 cycles" % vc
 
 
 @cocotb.test()
@@ -324,75 +382,71 @@ async def test_throughput(dut):
         await bench.drain(64)
 
 
+# Cycles a consumer stays not ready after each transfer of its VC: ready
+# throughout, never, three cycles, or from 0 to 12 cycles drawn each time.
 PATTERNS = {
-    "high": lambda cycle: 1,
-    "low": lambda cycle: 0,
-    "odd": lambda cycle: cycle & 1,
-    "even": lambda cycle: 1 - (cycle & 1),
+    "high": lambda rng: 0,
+    "low": lambda rng: None,
+    "lag3": lambda rng: 3,
+    "random": lambda rng: rng.randrange(13),
 }
 
 
 async def run_pattern(bench, names, cycles):
-    """Keeps every region fed in slot order while each VC's ready follows
-    its pattern, and returns the longest wait per VC from a cycle with its
-    ready high and its head valid to its next transfer."""
+    """Keeps every region fed in slot order while each VC's consumer
+    follows its pattern, and returns the longest wait per VC from a cycle
+    with its head waiting and its ready high to its transfer."""
     for vc in range(bench.num_vc):
         for _ in range(min(bench.sizes[vc], 8)):
             bench.send(vc)
             await bench.step(write=bench.take_pending(vc, in_order=True))
-    waits = [0] * bench.num_vc
-    since = [None] * bench.num_vc
+    bench.longest = [0] * bench.num_vc
+    rise = []
+    for vc in range(bench.num_vc):
+        lag = PATTERNS[names[vc]](bench.rng)
+        rise.append(None if lag is None else bench.cycle + lag)
     for _ in range(cycles):
-        ready = [PATTERNS[names[vc]](bench.cycle) for vc in range(bench.num_vc)]
+        ready = []
         for vc in range(bench.num_vc):
-            if since[vc] is None and ready[vc] and bench.model.head_valid(vc):
-                since[vc] = bench.cycle
+            if bench.free[vc]:
+                lag = PATTERNS[names[vc]](bench.rng)
+                rise[vc] = None if lag is None else bench.cycle + lag
+            ready.append(int(rise[vc] is not None and bench.cycle >= rise[vc]))
         candidates = [vc for vc in range(bench.num_vc) if bench.has_credit(vc)]
         write = None
         if candidates:
             vc = min(candidates, key=lambda v: len(bench.expected[v]))
             bench.send(vc)
             write = bench.take_pending(vc, in_order=True)
-        done = await bench.step(write=write, ready=ready)
-        if done is not None:
-            waits[done] = max(waits[done], bench.cycle - 1 - since[done])
-            since[done] = None
-    for vc in range(bench.num_vc):
-        if since[vc] is not None:
-            waits[vc] = max(waits[vc], bench.cycle - since[vc])
-    return waits
+        await bench.step(write=write, ready=ready)
+    return list(bench.longest)
 
 
 @cocotb.test()
 async def test_stalled_vc_does_not_block(dut):
-    """Every other VC stalled with payloads, VC 0 ready only in odd cycles: VC 0 still progresses."""
+    """Every other VC stalled with payloads, VC 0 ready three cycles after each transfer: VC 0 still progresses."""
     bench = await new_bench(dut)
-    bound = progress_bound(bench.num_vc)
     await bench.set_sizes([bench.depth // bench.num_vc] * bench.num_vc)
-    names = ["odd"] + ["low"] * (bench.num_vc - 1)
+    names = ["lag3"] + ["low"] * (bench.num_vc - 1)
     before = bench.transfers[0]
     waits = await run_pattern(bench, names, 400)
     moved = bench.transfers[0] - before
     dut._log.info("VC 0 moved %d payloads in 400 cycles, longest wait %d cycles", moved, waits[0])
-    assert waits[0] <= bound, "VC 0 waited %d cycles, bound %d" % (waits[0], bound)
-    assert moved >= 400 // (bound + 2)
+    assert waits[0] <= bench.bound, "VC 0 waited %d cycles, bound %d" % (waits[0], bench.bound)
+    assert moved >= 400 // (3 + bench.bound + 1)
     for vc in range(1, bench.num_vc):
         assert bench.transfers[vc] == 0
 
 
 @cocotb.test()
 async def test_ready_patterns(dut):
-    """Every mix of high, low, odd and even ready patterns: each VC that is ever ready progresses."""
+    """Every mix of the ready patterns: each VC whose consumer is ever ready progresses within the bound."""
     bench = await new_bench(dut)
-    bound = progress_bound(bench.num_vc)
     worst = 0
     mixes = 0
     for names in itertools.product(sorted(PATTERNS), repeat=bench.num_vc):
         await bench.set_sizes([bench.depth // bench.num_vc] * bench.num_vc)
         before = list(bench.transfers)
-        # start the patterns in either phase
-        if bench.rng.random() < 0.5:
-            await bench.step()
         waits = await run_pattern(bench, names, 48)
         mixes += 1
         for vc in range(bench.num_vc):
@@ -401,9 +455,43 @@ async def test_ready_patterns(dut):
                 assert moved == 0
                 continue
             worst = max(worst, waits[vc])
-            assert waits[vc] <= bound, "patterns %s: VC %d waited %d cycles, bound %d" % (names, vc, waits[vc], bound)
+            assert waits[vc] <= bench.bound, "patterns %s: VC %d waited %d cycles, bound %d" % (
+                names, vc, waits[vc], bench.bound)
             assert moved > 0, "patterns %s: VC %d never transferred" % (names, vc)
-    dut._log.info("%d ready mixes, longest wait %d cycles, bound %d", mixes, worst, bound)
+    dut._log.info("%d ready mixes, longest wait %d cycles, bound %d", mixes, worst, bench.bound)
+
+
+@cocotb.test()
+async def test_bound_reached(dut):
+    """Each VC waits exactly the bound: behind a presented VC whose consumer stalls, every other VC's
+    consumer rises in one cycle, and the VC just before the stalled one comes last in the round robin.
+    With one VC, a head written with its consumer ready waits one cycle to be read."""
+    bench = await new_bench(dut)
+    await bench.set_sizes([bench.depth // bench.num_vc] * bench.num_vc)
+    if bench.num_vc == 1:
+        bench.send(0)
+        await bench.step(write=bench.take_pending(0), ready=[1])
+        await bench.drain(8)
+        assert bench.longest[0] == bench.bound, "VC 0 waited %d cycles, bound %d" % (bench.longest[0], bench.bound)
+        return
+    for stalled in range(bench.num_vc):
+        await bench.set_sizes([bench.depth // bench.num_vc] * bench.num_vc)
+        # the VC written first is presented, and its consumer stalls
+        for offset in range(bench.num_vc):
+            vc = (stalled + offset) % bench.num_vc
+            bench.send(vc)
+            await bench.step(write=bench.take_pending(vc))
+        await bench.step()
+        assert bench.model.present and bench.model.present_vc == stalled
+        last = (stalled - 1) % bench.num_vc
+        bench.longest = [0] * bench.num_vc
+        ready = [int(vc != stalled) for vc in range(bench.num_vc)]
+        for _ in range(bench.bound + 1):
+            await bench.step(ready=ready)
+        assert bench.longest[last] == bench.bound, "VC %d waited %d cycles, bound %d" % (
+            last, bench.longest[last], bench.bound)
+        await bench.drain(32)
+    dut._log.info("every VC waited exactly %d cycles once", bench.bound)
 
 
 @cocotb.test()
@@ -420,10 +508,11 @@ async def test_flush(dut):
                 bench.send(vc)
             loaded = [v for v in live if bench.pending[v]]
             write = bench.take_pending(rng.choice(loaded)) if loaded else None
-            await bench.step(write=write, ready=[int(rng.random() < 0.3) for _ in range(bench.num_vc)])
-        # ready of the presented VC in the flush cycle: transfer in case 0 mod 2
-        ready = [int(rng.random() < 0.5) for _ in range(bench.num_vc)]
-        if bench.model.present:
+            await bench.step(write=write, ready=bench.consumer([0.3] * bench.num_vc))
+        # ready of the presented VC in the flush cycle: transfer in case 0 mod 2,
+        # where the consumer may still rise
+        ready = bench.consumer([0.5] * bench.num_vc)
+        if bench.model.present and (case % 2 == 0 or not bench.ready[bench.model.present_vc]):
             ready[bench.model.present_vc] = 1 - case % 2
         vc = rng.choice(live)
         write = None
