@@ -139,8 +139,6 @@ module olv_mtl #(
   wire                             issue;
   wire [        `OLV_MTL_OP_W-1:0] issue_op;
   wire [  `OLV_MTL_WIRE_TAG_W-1:0] issue_tag;
-  wire [                      1:0] issue_first_line;
-  wire [                      1:0] issue_line_count;
   wire                             retire;
   wire [                CPL_W-1:0] retire_index;
   wire                             retire_live;
@@ -293,8 +291,6 @@ module olv_mtl #(
       .issue            (issue),
       .issue_op         (issue_op),
       .issue_tag        (issue_tag),
-      .issue_first_line (issue_first_line),
-      .issue_line_count (issue_line_count),
       .retire           (retire),
       .retire_index     (retire_index),
       .retire_live      (retire_live),
@@ -333,8 +329,6 @@ module olv_mtl #(
       .issue             (issue),
       .issue_op          (issue_op),
       .issue_tag         (issue_tag),
-      .issue_first_line  (issue_first_line),
-      .issue_line_count  (issue_line_count),
       .retire            (retire),
       .retire_index      (retire_index),
       .retire_live       (retire_live),
