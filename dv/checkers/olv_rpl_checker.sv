@@ -72,24 +72,7 @@ module olv_rpl_checker #(
   end
 
   wire presented_ready = ready_all[m_rx_vc];
-
-  // Cycles the presented payload has been shown, this one included. A
-  // payload that stays shown keeps its VC, so a change of VC starts a new one.
-  localparam HOLD = 8;
-  logic                     shown_before;
-  logic                     transfer_before;
-  logic [`OLV_RPL_VC_W-1:0] vc_before;
-  logic [              3:0] age_before;
-  wire                      same_payload = shown_before && !transfer_before && m_rx_vc == vc_before;
-  wire  [              3:0] age = !m_rx_valid ? 4'd0 : !same_payload ? 4'd1 :
-                                  age_before == 4'd15 ? 4'd15 : age_before + 4'd1;
-
-  always @(posedge clk) begin
-    shown_before    <= m_rx_valid;
-    transfer_before <= m_rx_valid && presented_ready;
-    vc_before       <= m_rx_vc;
-    age_before      <= age;
-  end
+  wire [MAX_VC-1:0] transfer_vc = m_rx_valid && presented_ready ? MAX_VC'(1) << m_rx_vc : '0;
 
   // verilog_format: off
 
@@ -144,7 +127,13 @@ module olv_rpl_checker #(
   rx_held_or_switched :
   assert property (m_rx_valid && !presented_ready |=> tl_flushed
       || m_rx_valid && ($stable(m_rx_vc) && $stable(m_rx_data)
-                        || m_rx_vc != $past(m_rx_vc) && ready_before[m_rx_vc] && age_before >= HOLD));
+                        || m_rx_vc != $past(m_rx_vc) && ready_before[m_rx_vc]));
+
+  // The consumer rule binds the testbench: a ready that is high stays high
+  // until its VC transfers. It may fall in the cycle of tl_flushed or later,
+  // and anything goes in reset.
+  rx_ready_kept :
+  assert property (!tl_flushed |=> tl_flushed || ($past(ready_all & ~transfer_vc) & ~ready_all) == '0);
 
   // pulses
   flushed_pulse :

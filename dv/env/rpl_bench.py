@@ -38,6 +38,8 @@ BUILDS = {
     "rpl_vc1": (1, 128, 128),
     "rpl_vc4": (4, 128, 128),
     "rpl_small": (2, 32, 32),
+    "rpl_vc3": (3, 128, 128),
+    "rpl_rx256": (2, 128, 256),
 }
 
 TAGS = {"A": 0xA5, "B": 0x5B}
@@ -246,7 +248,8 @@ class Bench(BenchBase):
             port.flit_valid.set(0)
             port.rx_drop.set(0)
             port.flit_ready.set(0)
-            port.rx_ready.set(0)
+            # a ready that is high stays high, as the consumer rule requires
+            port.rx_ready.set(port.receiver.held_mask())
 
     # per-cycle work
 
@@ -320,6 +323,7 @@ class Bench(BenchBase):
             port.state_before = DISABLED
             port.seen_before = port.seen_before2 = False
             port.model.errors.clear()
+            port.receiver.release(cycle)
             return
         port.in_reset = False
 
@@ -340,6 +344,7 @@ class Bench(BenchBase):
         if flushed:
             self.flush_causes.append(cycle - 1)
             port.flushes += 1
+            port.receiver.release(cycle)
             bench = self
             bench.cover("flush at %s" % port.name)
             self.progress()
@@ -421,6 +426,7 @@ class Bench(BenchBase):
                     except CheckError as error:
                         self.fail(str(error))
                     port.receiver.delivered_per_vc[vc] += 1
+                    port.receiver.transferred(vc, cycle)
                     self.progress()
 
         retrain = int(h["ll_retrain_req"].value)

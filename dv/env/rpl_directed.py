@@ -416,3 +416,116 @@ def runs_of(replays):
         else:
             runs.append([(cycle, seq)])
     return runs
+
+
+def switch_bound(num_vc):
+    """Cycles within which a VC with a valid head and its ready high transfers
+    (interface specification, Handshake rules)."""
+    return num_vc + 1
+
+
+class HeadWatch:
+    """Each VC's wait at one port's m_rx, judged from the ports alone.
+
+    A payload is the valid head of its VC from the cycle after its DATA
+    flit was first taken at s_flit, or from the cycle after its VC's
+    previous transfer, whichever is later. Its wait runs from the first
+    cycle in which it is the valid head and its VC's ready is high to the
+    cycle it transfers. The watch also fails when the presented VC's ready
+    is low while another VC has a valid head and its ready high, and the
+    next cycle presents no VC whose ready was high. A flush or reset starts
+    it again.
+    """
+
+    def __init__(self, bench, port, watch):
+        self.bench = bench
+        self.port = port
+        self.num_vc = bench.num_vc
+        self.clear()
+        self.restart()
+        watch.taken_hooks.append(self.on_taken)
+        port.listeners.append(self.on_presented)
+        bench.hooks.append(self.on_cycle)
+
+    def restart(self):
+        self.arrived = [[] for _ in range(self.num_vc)]
+        self.seen = set()
+        self.last_transfer = [None] * self.num_vc
+        self.flushes = self.port.flushes
+        self.presented = None
+        self.switch_due = None
+
+    def clear(self):
+        self.waits = [[] for _ in range(self.num_vc)]
+        self.worst = [(0, -1)] * self.num_vc
+        self.contended = 0
+
+    def on_taken(self, cycle, flit):
+        model = self.port.model
+        live = model.state == RUNNING or model.state == INIT and model.seen
+        if live and flit.good and flit.kind == T_DATA and flit.vc < self.num_vc:
+            key = (flit.vc, flit.payload)
+            if key not in self.seen:
+                self.seen.add(key)
+                self.arrived[flit.vc].append((flit.payload, cycle))
+
+    def head_valid_from(self, vc):
+        if not self.arrived[vc]:
+            return None
+        start = self.arrived[vc][0][1] + 1
+        if self.last_transfer[vc] is not None:
+            start = max(start, self.last_transfer[vc] + 1)
+        return start
+
+    def on_presented(self, cycle, vc, data, transfer):
+        self.presented = (vc, transfer)
+        if not transfer or vc >= self.num_vc:
+            return
+        queue = self.arrived[vc]
+        if not queue or queue[0][0] != data:
+            # not the head seen here, which only a flush can cause; the
+            # scoreboard judges the order
+            return
+        start = self.head_valid_from(vc)
+        raised = self.port.receiver.raised_at[vc]
+        if raised is not None:
+            start = max(start, raised)
+        wait = cycle - start
+        self.waits[vc].append(wait)
+        if wait > self.worst[vc][0]:
+            self.worst[vc] = (wait, cycle)
+        queue.pop(0)
+        self.last_transfer[vc] = cycle
+
+    def on_cycle(self, cycle):
+        port = self.port
+        presented = self.presented
+        self.presented = None
+        if port.in_reset or port.flushes != self.flushes:
+            self.restart()
+            return
+
+        # the switch owed from the cycle before
+        due = self.switch_due
+        self.switch_due = None
+        if due is not None:
+            replaced, ready_before = due
+            if presented is None or presented[0] == replaced or not ready_before >> presented[0] & 1:
+                self.bench.fail("port %s: cycle %d: VC %d presented with its ready low beside a ready valid head, "
+                                "and no switch to a ready VC in the next cycle" % (port.name, cycle - 1, replaced))
+
+        ready = port.rx_ready.value
+        if presented is not None and not presented[1]:
+            for vc in range(self.num_vc):
+                valid_from = self.head_valid_from(vc)
+                if vc != presented[0] and ready >> vc & 1 and valid_from is not None and valid_from <= cycle:
+                    self.switch_due = (presented[0], ready)
+                    self.contended += 1
+                    break
+
+    def transfers(self):
+        return sum(len(waits) for waits in self.waits)
+
+    def report(self):
+        return ", ".join("VC %d %d (%d transfers)" % (vc, self.worst[vc][0], len(self.waits[vc]))
+                         for vc in range(self.num_vc))

@@ -87,14 +87,28 @@ class Sender:
 
 
 class ReadyPattern:
-    """The ready of one VC's consumer, a function of the cycle and the seed only."""
+    """When one VC's consumer raises its ready, from the cycle and the seed only.
 
-    def __init__(self, rng, mode="always", probability=0.5, phase=0, period=2):
+    A raised ready is held by the Receiver until a payload of the VC
+    transfers, so a pattern only chooses the cycles in which ready may rise.
+    In "stretch" mode ready stays low after each transfer, flush or reset
+    for 0 to N cycles, N drawn each time from stretch (a number or a tuple),
+    then rises.
+    """
+
+    def __init__(self, rng, mode="always", probability=0.5, phase=0, period=2, stretch=60):
         self.rng = rng
         self.mode = mode
         self.probability = probability
         self.phase = phase
         self.period = period
+        self.stretch = stretch
+        self.rise_at = None
+
+    def restart(self, cycle):
+        if self.mode == "stretch":
+            limits = self.stretch if isinstance(self.stretch, tuple) else (self.stretch,)
+            self.rise_at = cycle + self.rng.randint(0, self.rng.choice(limits))
 
     def ready(self, cycle):
         if self.mode == "always":
@@ -103,11 +117,21 @@ class ReadyPattern:
             return 0
         if self.mode == "alternating":
             return int((cycle + self.phase) % self.period == 0)
+        if self.mode == "stretch":
+            if self.rise_at is None:
+                self.restart(cycle)
+            return int(cycle >= self.rise_at)
         return int(self.rng.random() < self.probability)
 
 
 class Receiver:
-    """Drives m_rx_ready per VC; never looks at m_rx_valid or m_rx_vc."""
+    """Drives m_rx_ready per VC; never looks at m_rx_valid, m_rx_vc or m_rx_data.
+
+    Once a VC's ready is high it stays high until a payload of that VC
+    transfers, the layer reports a flush or the port is reset (the consumer
+    rule). A VC set to "stalled" while its ready is high therefore takes one
+    more payload first.
+    """
 
     def __init__(self, name, num_vc, rng):
         self.name = name
@@ -115,6 +139,8 @@ class Receiver:
         self.rng = rng
         self.patterns = [ReadyPattern(rng) for _ in range(num_vc)]
         self.delivered_per_vc = [0] * num_vc
+        self.held = [0] * num_vc
+        self.raised_at = [None] * num_vc
 
     def set_all(self, mode, **options):
         for vc in range(self.num_vc):
@@ -125,15 +151,38 @@ class Receiver:
 
     def randomize(self):
         for vc in range(self.num_vc):
-            mode = self.rng.choice(("always", "random", "random", "alternating"))
+            mode = self.rng.choice(("always", "random", "stretch", "stretch", "alternating"))
             self.set(vc, mode, probability=self.rng.uniform(0.2, 0.9), phase=self.rng.randint(0, 3),
-                     period=self.rng.randint(2, 3))
+                     period=self.rng.randint(2, 3), stretch=self.rng.choice(((4, 60), (0, 4, 4, 60))))
 
     def drive(self, cycle):
         value = 0
         for vc, pattern in enumerate(self.patterns):
-            value |= pattern.ready(cycle) << vc
+            if not self.held[vc] and pattern.ready(cycle):
+                self.held[vc] = 1
+                self.raised_at[vc] = cycle
+            value |= self.held[vc] << vc
         return value
+
+    def transferred(self, vc, cycle):
+        self.held[vc] = 0
+        self.raised_at[vc] = None
+        self.patterns[vc].restart(cycle + 1)
+
+    def release(self, cycle):
+        """A flush was reported or the port is in reset: every ready may fall."""
+        for vc in range(self.num_vc):
+            if self.held[vc]:
+                self.patterns[vc].restart(cycle + 1)
+            self.held[vc] = 0
+            self.raised_at[vc] = None
+
+    def held_mask(self):
+        return sum(bit << vc for vc, bit in enumerate(self.held))
+
+    def allowance(self):
+        """Payloads each VC may still deliver after being set to "stalled": one where its ready is held."""
+        return list(self.held)
 
 
 class Sent:

@@ -299,6 +299,7 @@ class StackBench(BenchBase):
         if flushed:
             self.flush_causes.append(cycle - 1)
             port.flushes += 1
+            port.receiver.release(cycle)
             self.record("flush at %s" % port.name)
             self.log.info("cycle %d: port %s tl_flushed", cycle, port.name)
             self.progress()
@@ -327,6 +328,7 @@ class StackBench(BenchBase):
                 if transfer:
                     port.scoreboard.on_delivered(vc, data, cycle)
                     port.receiver.delivered_per_vc[vc] += 1
+                    port.receiver.transferred(vc, cycle)
                     self.progress()
 
         # the nets between the RPL and the LPM
@@ -476,6 +478,7 @@ class StackBench(BenchBase):
         port.model.step(self.cycle, True, None, None, 0, 0)
         port.model.errors.clear()
         port.sender.reset()
+        port.receiver.release(self.cycle)
         port.tl_up = 0
         port.link_up = 0
         port.quiesce_req = 0

@@ -39,7 +39,7 @@ async def flush_counts(bench, counts):
 async def resume(bench, cycles=600):
     before = [port.scoreboard.delivered_total for port in bench.ports]
     for port in bench.ports:
-        port.sender.set_rate(0.7)
+        port.sender.set_rate(0.7, vcs=range(bench.num_vc))
         port.receiver.randomize()
     await bench.cycles(cycles)
     moved = [port.scoreboard.delivered_total - then for port, then in zip(bench.ports, before)]
@@ -109,11 +109,17 @@ async def payload_held_on_disable(dut):
     guard = OutsideRunning(bench, b)
     count = bench.rng.randint(6, 12)
     b.receiver.set_all("stalled")
+    # a ready already high takes one more payload of its VC before the stall
+    allowed = sum(b.receiver.allowance())
     a.sender.set_rate(1.0, limit=count)
     await bench.wait_until(lambda: a.sender.taken_total >= count, 200, "payloads taken")
     await bench.idle(4 * bench.latency + 40)
     if not int(b.h["m_rx_valid"].value):
         raise CheckError("port B: no payload presented to the stalled consumer")
+    delivered = b.scoreboard.delivered_total
+    if delivered > allowed:
+        raise CheckError("port B: %d payloads delivered to stalled consumers, %d readys were held" % (delivered, allowed))
+    held = count - delivered
     await bench.disable(b)
     await bench.wait_until(lambda: b.flushes == 1, 10, "flush at B")
     if int(b.h["m_rx_valid"].value):
@@ -125,10 +131,10 @@ async def payload_held_on_disable(dut):
     await resume(bench)
     bench.final_checks()
     await flush_counts(bench, (1, 1))
-    if b.scoreboard.lost_total != count:
-        raise CheckError("%d of the %d payloads held at B lost, expected all" % (b.scoreboard.lost_total, count))
+    if b.scoreboard.lost_total != held:
+        raise CheckError("%d of the %d payloads held at B lost, expected all" % (b.scoreboard.lost_total, held))
     print("MEASURE disable of B with %d payloads held: all lost and reported, %d cycles checked with tl_up low"
-          % (count, guard.cycles))
+          % (held, guard.cycles))
 
 
 @cocotb.test()
@@ -216,7 +222,7 @@ async def quiesce_outside_running(dut):
     if not await bench.link.quiesce_episode(40, wait_limit=600):
         raise CheckError("L1 not reached with both ends running and idle")
     bench.hooks.remove(count_acks)
-    await resume(bench, 300)
+    await resume(bench)
     bench.final_checks()
     print("MEASURE quiesce outside RUNNING: acknowledged in %s of 50 cycles DISABLED, never in INIT or with a "
           "payload waiting" % disabled)
@@ -282,7 +288,7 @@ async def inits_back_to_back(dut):
     bench = await make_bench(dut, variant=6)
     a, b = bench.a, bench.b
     for port in bench.ports:
-        port.sender.set_rate(0.7)
+        port.sender.set_rate(0.7, vcs=range(bench.num_vc))
         port.receiver.randomize()
     await bench.cycles(bench.rng.randint(200, 400))
     b.settings.init_interval = 1

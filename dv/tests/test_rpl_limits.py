@@ -203,6 +203,8 @@ async def fill_regions(bench, regions):
     """B's consumers stalled until A has used every credit; A's takes per VC must match B's regions."""
     a, b = bench.a, bench.b
     b.receiver.set_all("stalled")
+    # a ready already high takes one more payload of its VC before the stall
+    expected = [regions[vc] + held if regions[vc] else 0 for vc, held in enumerate(b.receiver.allowance())]
     before = list(a.sender.taken_per_vc)
     live = [vc for vc in range(bench.num_vc) if regions[vc]]
     a.sender.set_rate(1.0, vcs=live)
@@ -210,8 +212,9 @@ async def fill_regions(bench, regions):
     a.sender.set_rate(0.0)
     taken = [now - then for now, then in zip(a.sender.taken_per_vc, before)][:bench.num_vc]
     credit = int(a.h["tx_credit"].value)
-    if taken != regions or credit:
-        raise CheckError("A took %s per VC for B's regions %s, tx_credit 0x%x" % (taken, regions, credit))
+    if taken != expected or credit:
+        raise CheckError("A took %s per VC for B's regions %s, %s with the held readys, tx_credit 0x%x"
+                         % (taken, regions, expected, credit))
     b.receiver.set_all("always")
     await wait_quiet(bench)
     return taken

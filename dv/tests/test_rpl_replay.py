@@ -296,16 +296,20 @@ async def credit_exhaustion(dut):
     bench.a.sender.set_rate(1.0)
     bench.b.receiver.set_all("always")
     bench.b.receiver.set(stalled, "stalled")
+    # a ready already high takes one more payload before the stall
+    region += bench.b.receiver.allowance()[stalled]
     await bench.cycles(400)
     before = list(bench.b.receiver.delivered_per_vc)
     await bench.cycles(300)
     taken = bench.a.sender.taken_per_vc[stalled]
     credit = int(bench.a.h["tx_credit"].value)
     moved = [now - then for now, then in zip(bench.b.receiver.delivered_per_vc, before)]
-    print("MEASURE credit exhaustion, build %s: VC %d stalled, %d taken for it (region %d), tx_credit 0x%x, "
+    print("MEASURE credit exhaustion, build %s: VC %d stalled, %d taken for it (region and held ready %d), "
+          "tx_credit 0x%x, "
           "others delivered %s in 300 cycles" % (bench.build, stalled, taken, region, credit, moved))
     if taken != region:
-        raise CheckError("%d payloads of stalled VC %d taken, its region holds %d" % (taken, stalled, region))
+        raise CheckError("%d payloads of stalled VC %d taken, its region and held ready take %d"
+                         % (taken, stalled, region))
     if credit >> stalled & 1:
         raise CheckError("tx_credit 0x%x with VC %d's region full" % (credit, stalled))
     for vc in range(bench.num_vc):
@@ -348,7 +352,9 @@ async def lost_credit_refresh(dut):
     start = bench.cycle
     saturate(bench, region, vcs=[0])
     await bench.wait_until(lambda: bench.a.sender.taken_total >= region, 2 * region, "region taken")
-    await bench.idle(150 - (bench.cycle - start))
+    # Every return must be lost until the region is used and B's last ACK
+    # flit has gone, which takes longer than 150 cycles for a region of 128.
+    await bench.idle(max(150, region + 2 * bench.latency + 40) - (bench.cycle - start))
     bench.channel_ba.lose_filter = None
     await bench.idle(60)
     if int(bench.a.h["tx_credit"].value) & 1:

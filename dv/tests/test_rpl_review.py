@@ -1,11 +1,21 @@
-"""Directed cases of the Olivares-RPL design review findings R1 to R6 and R11 on the pair bench."""
+"""Directed cases of the Olivares-RPL design review findings R1 to R6, R11 and R17 on the pair bench."""
 
 import functools
 
 import cocotb
 
 from rpl_channel import CORRUPT, DROP, LOSE
-from rpl_directed import Delivery, PulseWatch, SwitchWatch, enable_both, expect, make_bench, wait_quiet
+from rpl_directed import (
+    Delivery,
+    HeadWatch,
+    PulseWatch,
+    SwitchWatch,
+    enable_both,
+    expect,
+    make_bench,
+    switch_bound,
+    wait_quiet,
+)
 from rpl_flit import SEQ_MOD, T_ACK, T_DATA, T_INIT
 from rpl_model import (
     INIT,
@@ -27,12 +37,6 @@ from rpl_model import (
     RUNNING,
 )
 from rpl_traffic import CheckError
-
-# longest wait of a VC whose consumer is ready in every other cycle, with
-# another VC stalled: 4 cycles by the switching rule, plus 4 for the
-# buffer's read of the next head
-ODD_READY_BOUND = 8
-
 
 def traffic(bench, rate=0.7, vcs=None):
     for port in bench.ports:
@@ -176,38 +180,101 @@ def bench_latency(case):
     return {"seen_lost": 12, "seen_and_ack_lost": 20, "first_inits_lost": 40}[case]
 
 
-# R2: receive VC switching
+# R2 and R17: receive VC switching
+
+async def switching_bench(dut, variant):
+    bench = await make_bench(dut, variant=variant)
+    heads = [HeadWatch(bench, port, bench.watch[port.name]) for port in bench.ports]
+    switches = [SwitchWatch(bench, port, [0]) for port in bench.ports]
+    return bench, heads, switches
+
+
+def stalled_deliveries(bench, before, allowance):
+    """VCs from 1 up that delivered more than the one payload their held ready still allowed."""
+    found = []
+    for port, counts, allowed in zip(bench.ports, before, allowance):
+        for vc in range(1, bench.num_vc):
+            moved = port.receiver.delivered_per_vc[vc] - counts[vc]
+            if moved > allowed[vc]:
+                found.append("port %s VC %d delivered %d" % (port.name, vc, moved))
+    return found
+
 
 @cocotb.test()
 async def r2_stalled_and_odd(dut):
-    """VC 1 stalled and VC 0 ready in odd cycles only: VC 0 keeps moving within its bound."""
-    bench = await make_bench(dut, variant=10)
+    """VC 1 stalled and VC 0's ready rising in odd cycles only: VC 0 transfers within the switching bound."""
+    bench, heads, switches = await switching_bench(dut, variant=10)
     if bench.num_vc < 2:
         bench.log.info("build %s has one VC: no switching, only VC 0's wait is checked" % bench.build)
-    watches = [SwitchWatch(bench, port, [0]) for port in bench.ports]
     for port in bench.ports:
         port.sender.set_rate(1.0, vcs=list(range(min(2, bench.num_vc))))
         port.receiver.set(0, "alternating", phase=1, period=2)
         for vc in range(1, bench.num_vc):
             port.receiver.set(vc, "stalled")
     await bench.cycles(150)
-    for watch in watches:
+    for watch in heads:
         watch.clear()
     moved = [list(port.receiver.delivered_per_vc) for port in bench.ports]
+    allowance = [port.receiver.allowance() for port in bench.ports]
+    switched = [watch.switches for watch in switches]
     await bench.cycles(500)
-    for port, watch, before in zip(bench.ports, watches, moved):
+    bound = switch_bound(bench.num_vc)
+    for port, watch, switch, before, earlier in zip(bench.ports, heads, switches, moved, switched):
         zero = port.receiver.delivered_per_vc[0] - before[0]
-        one = port.receiver.delivered_per_vc[1] - before[1] if bench.num_vc > 1 else 0
-        print("MEASURE R2 port %s, %s, VC 0 ready in odd cycles: longest VC 0 wait %d cycles "
+        print("MEASURE R2 port %s, %s, VC 0 ready from odd cycles: longest VC 0 wait %d cycles "
               "(bound %d), %d delivered in 500 cycles, %d switches"
-              % (port.name, "VC 1 stalled" if bench.num_vc > 1 else "one VC", watch.gaps[0], ODD_READY_BOUND,
-                 zero, watch.switches))
-        if one:
-            raise CheckError("port %s: stalled VC 1 delivered %d" % (port.name, one))
-        if watch.gaps[0] > ODD_READY_BOUND:
-            raise CheckError("port %s: VC 0 waited %d cycles, bound %d" % (port.name, watch.gaps[0], ODD_READY_BOUND))
+              % (port.name, "VC 1 stalled" if bench.num_vc > 1 else "one VC", watch.worst[0][0], bound,
+                 zero, switch.switches - earlier))
+        if watch.worst[0][0] > bound:
+            raise CheckError("port %s: VC 0 waited %d cycles up to cycle %d, bound %d"
+                             % (port.name, watch.worst[0][0], watch.worst[0][1], bound))
+        if zero < 100:
+            raise CheckError("port %s: VC 0 delivered %d in 500 cycles" % (port.name, zero))
         if bench.num_vc > 1 and not port.scoreboard.queues[1]:
             raise CheckError("bench: port %s had no VC 1 payload waiting" % port.name)
+    late = stalled_deliveries(bench, moved, allowance)
+    if late:
+        raise CheckError("stalled consumers took payloads: %s" % "; ".join(late))
+    await bench.drain()
+    bench.final_checks()
+
+
+@cocotb.test()
+@cocotb.parametrize(load=["full", "sparse"])
+async def r17_ready_every_eighth(dut, load):
+    """VC 1 stalled, VC 0's ready rising once in every 8 cycles at each phase, VCs from 2 up ready every other
+    cycle: VC 0 transfers within the switching bound."""
+    bench, heads, _ = await switching_bench(dut, variant=17)
+    rate = 1.0 if load == "full" else 0.1
+    for port in bench.ports:
+        port.sender.set_rate(rate)
+        port.receiver.set(0, "stalled")
+        for vc in range(1, bench.num_vc):
+            port.receiver.set(vc, "stalled" if vc == 1 else "alternating", phase=vc, period=2)
+    await bench.cycles(300)
+    bound = switch_bound(bench.num_vc)
+    worst = 0
+    late = []
+    measured = [0, 0]
+    for phase in range(8):
+        for port in bench.ports:
+            port.receiver.set(0, "alternating", phase=phase, period=8)
+        for watch in heads:
+            watch.clear()
+        await bench.cycles(400)
+        for index, watch in enumerate(heads):
+            wait, cycle = watch.worst[0]
+            worst = max(worst, wait)
+            measured[index] += len(watch.waits[0])
+            if wait > bound:
+                late.append("port %s phase %d: %d cycles up to cycle %d" % (watch.port.name, phase, wait, cycle))
+        bench.cover("R17 phase %d" % phase)
+    print("MEASURE R17 %s load, VC 1 stalled, VC 0 ready from every 8th cycle, build %s: longest VC 0 wait %d cycles "
+          "(bound %d), %d and %d transfers measured" % (load, bench.build, worst, bound, measured[0], measured[1]))
+    if min(measured) < 8 * (20 if load == "full" else 8):
+        raise CheckError("bench: only %s VC 0 transfers measured" % measured)
+    if late:
+        raise CheckError("VC 0 waited past %d cycles: %s" % (bound, "; ".join(late)))
     await bench.drain()
     bench.final_checks()
 

@@ -67,7 +67,8 @@ async def ready_without_valid(dut):
 
     # VC 0's credit used up behind a stalled consumer at B
     b.receiver.set(0, "stalled")
-    region = b.model.regions[0]
+    # a ready already high takes one more payload before the stall
+    region = b.model.regions[0] + b.receiver.allowance()[0]
     a.sender.set_rate(1.0, limit=region, vcs=[0])
     await bench.wait_until(lambda: a.sender.taken_total >= region, 4 * region, "VC 0's region taken")
     await bench.idle(4 * bench.latency + 60)

@@ -170,14 +170,16 @@ async def stalled_and_alternating(dut):
                     port.receiver.set(vc, mode, probability=0.5, phase=bench.rng.randint(0, 3),
                                       period=bench.rng.randint(2, 3))
         before = [list(port.receiver.delivered_per_vc) for port in bench.ports]
+        # a ready already high takes one more payload of its VC before the stall
+        allowance = [port.receiver.allowance() for port in bench.ports]
         await bench.cycles(800)
-        for port, counts in zip(bench.ports, before):
+        for port, counts, allowed in zip(bench.ports, before, allowance):
             for vc in range(bench.num_vc):
                 moved = port.receiver.delivered_per_vc[vc] - counts[vc]
                 if vc == moving_vc and moved < 20:
                     raise CheckError("port %s: VC %d (%s) moved %d payloads beside stalled VCs"
                                      % (port.name, vc, second, moved))
-                if vc != moving_vc and moved:
+                if vc != moving_vc and moved > allowed[vc]:
                     raise CheckError("port %s: stalled VC %d delivered %d" % (port.name, vc, moved))
         bench.cover("receive patterns %s and %s" % (first, second))
     await bench.drain()
@@ -192,12 +194,15 @@ async def waiting_without_credit(dut):
     for port in bench.ports:
         port.sender.set_rate(1.0, credit_aware=False)
         port.receiver.set_all("stalled")
+    # a ready already high takes one more payload of its VC before the stall
+    allowance = [port.receiver.allowance() for port in bench.ports]
     await bench.cycles(600)
-    for port in bench.ports:
+    for port, allowed in zip(bench.ports, allowance):
         if not (port.sender.valid and port.sender.presented_at < bench.cycle - 100):
             raise CheckError("port %s: no payload waited for credit" % port.name)
-        if port.peer.receiver.delivered_per_vc != [0] * bench.num_vc:
-            raise CheckError("bench: delivery with every consumer stalled")
+        if any(delivered > held for delivered, held in zip(port.receiver.delivered_per_vc, allowed)):
+            raise CheckError("bench: port %s delivered %s with every consumer stalled"
+                             % (port.name, port.receiver.delivered_per_vc))
     bench.cover("payload waiting for credit")
     for port in bench.ports:
         port.receiver.randomize()

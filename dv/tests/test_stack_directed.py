@@ -37,7 +37,9 @@ async def l1_with_stalled_consumer(dut):
         bench.b.receiver.set(vc, "stalled")
         await bench.lpm_write(bench.a, REG_IRQ_STATUS, 0x3FF)
         sender = bench.a.sender
-        sender.set_rate(1.0, limit=sender.taken_total + bench.rng.randint(1, 6), vcs=[vc])
+        # a ready already high takes one more payload before the stall
+        held = bench.b.receiver.allowance()[vc]
+        sender.set_rate(1.0, limit=sender.taken_total + held + bench.rng.randint(1, 6), vcs=[vc])
         await bench.wait_until(lambda: sender.taken_total >= sender.limit, 400, "payloads taken at A")
         entries = [port.l1_entries for port in bench.ports]
         wait = 3 * l1_bound(bench)
