@@ -13,12 +13,14 @@ FILE_LIST_no_l0s = rtl/olv_lpm_no_l0s.f
 FILE_LIST_no_x2 = rtl/olv_lpm_no_x2.f
 FILE_LIST_no_res = rtl/olv_lpm_no_res.f
 
-# Olivares-RPL: the shipped build and three test builds
-RPL_BUILDS = rpl rpl_vc1 rpl_vc4 rpl_small
+# Olivares-RPL: the shipped build and five test builds
+RPL_BUILDS = rpl rpl_vc1 rpl_vc3 rpl_vc4 rpl_small rpl_rx256
 FILE_LIST_rpl = rtl/olv_rpl.f
 FILE_LIST_rpl_vc1 = rtl/olv_rpl_vc1.f
+FILE_LIST_rpl_vc3 = rtl/olv_rpl_vc3.f
 FILE_LIST_rpl_vc4 = rtl/olv_rpl_vc4.f
 FILE_LIST_rpl_small = rtl/olv_rpl_small.f
+FILE_LIST_rpl_rx256 = rtl/olv_rpl_rx256.f
 
 BLOCK_TOP = $(if $(filter rpl%,$(1)),olv_rpl,olv_lpm)
 LINT_WAIVERS = $(if $(filter rpl%,$(1)),rtl/olv_rpl_lint.vlt,rtl/olv_lpm_lint.vlt)
@@ -37,7 +39,7 @@ CHECK_TOP = $(TOP)
 endif
 
 # the shipped builds that synthesis reads in the elaboration check
-ELAB_BUILDS = $(filter-out rpl_vc1 rpl_vc4 rpl_small,$(CHECK_BUILDS))
+ELAB_BUILDS = $(filter-out rpl_vc1 rpl_vc3 rpl_vc4 rpl_small rpl_rx256,$(CHECK_BUILDS))
 
 .PHONY: all lint elab test coverage synth model model-ablate mutants formal clean
 .PHONY: $(addprefix lint-,$(BUILDS) $(RPL_BUILDS)) $(addprefix elab-,$(BUILDS) $(RPL_BUILDS)) lint-format

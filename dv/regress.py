@@ -20,7 +20,7 @@ from job_slots import JobSlots
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 
 # top parameters of each build: the four shipped Olivares-LPM builds, and
-# the shipped Olivares-RPL build with its three test builds
+# the shipped Olivares-RPL build with its five test builds
 BUILDS = {
     "default": {"HAS_L0S": 1, "HAS_X2": 1, "HAS_RESIDENCY": 1},
     "no_l0s": {"HAS_L0S": 0, "HAS_X2": 1, "HAS_RESIDENCY": 1},
@@ -30,6 +30,8 @@ BUILDS = {
     "rpl_vc1": {"NUM_VC": 1, "REPLAY_DEPTH": 128, "RX_DEPTH": 128},
     "rpl_vc4": {"NUM_VC": 4, "REPLAY_DEPTH": 128, "RX_DEPTH": 128},
     "rpl_small": {"NUM_VC": 2, "REPLAY_DEPTH": 32, "RX_DEPTH": 32},
+    "rpl_vc3": {"NUM_VC": 3, "REPLAY_DEPTH": 128, "RX_DEPTH": 128},
+    "rpl_rx256": {"NUM_VC": 2, "REPLAY_DEPTH": 128, "RX_DEPTH": 256},
     # Olivares-MTL: the shipped build and the small test build
     "mtl": {"NUM_TAGS": 256, "ID_W": 10, "CPL_DEPTH": 64},
     "mtl_small": {"NUM_TAGS": 32, "ID_W": 4, "CPL_DEPTH": 8},
@@ -37,10 +39,11 @@ BUILDS = {
     "stack": {"HAS_L0S": 1, "HAS_X2": 1, "HAS_RESIDENCY": 1, "NUM_VC": 2, "REPLAY_DEPTH": 128, "RX_DEPTH": 128},
 }
 
-# The shipped and small Olivares-RPL builds and the stack with the RAM wrappers' macro
-# mappings of syn/ in place of their behavioural models, on the macro models
-# of dv/models.
-MACRO_BUILDS = {"rpl_macro": "rpl", "rpl_small_macro": "rpl_small", "stack_macro": "stack"}
+# The shipped, small and RX_DEPTH 256 Olivares-RPL builds and the stack with
+# the RAM wrappers' macro mappings of syn/ in place of their behavioural
+# models, on the macro models of dv/models.
+MACRO_BUILDS = {"rpl_macro": "rpl", "rpl_small_macro": "rpl_small", "rpl_rx256_macro": "rpl_rx256",
+                "stack_macro": "stack"}
 MACRO_VIEWS = {"olv_rpl_ram_1p.v": "syn/olv_rpl_ram_1p_asap7.v", "olv_rpl_ram_1r1w.v": "syn/olv_rpl_ram_1r1w_asap7.v"}
 for macro_build, plain_build in MACRO_BUILDS.items():
     BUILDS[macro_build] = BUILDS[plain_build]
