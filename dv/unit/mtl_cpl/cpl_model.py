@@ -1,8 +1,7 @@
 """Cycle model of the Olivares-MTL completer with its hazard table."""
 
 from mtl_flit import (ADDRESS_ERROR, MEMORY_ERROR, OK, OP_ATOMIC, OP_READ, OP_WRITE, T_ATOMIC, T_ATOMIC_DONE, T_READ,
-                      T_READ_DATA, T_WRITE, T_WRITE_DONE, T_WRITE_MASKED, Message, bits_of_bytes,
-                      byte_mask_of_lines, lanes_of)
+                      T_READ_DATA, T_WRITE, T_WRITE_DONE, T_WRITE_MASKED, Message, byte_mask_of_lines, lanes_of)
 
 MATCH_MASK = (1 << 12) - 1
 OLD_MASK = (1 << 64) - 1
@@ -274,11 +273,3 @@ class CplModel:
         if out.issue or self.pointer is None:
             self.pointer = self.lowest_free()
 
-
-def memory_fields(request):
-    """m_mem_req fields the memory sees for a request: op, block address, lines, byte mask and data."""
-    return request.op, request.block, request.lines, request.memory_mask(), request.data
-
-
-def data_bits(mask):
-    return bits_of_bytes(mask)

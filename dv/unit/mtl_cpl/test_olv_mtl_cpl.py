@@ -605,3 +605,146 @@ async def test_mem_idle_after_reset(dut):
         assert not out.msg_valid or not out.msg_from_memory
     assert bench.stats["issued"] == issued_before and bench.stats["dropped"] >= held
     await bench.drain()
+
+
+# Cases from the model of the issue pipeline: each one breaks a copy of the
+# model that lacks one of its rules.
+
+def quiet_memory(bench, latency):
+    bench.memory.latency = (latency, latency)
+    bench.memory.answer_rate = 1.0
+    bench.memory.error_rate = 0.0
+    bench.memory.ready_rate = 1.0
+    bench.msg_rate = 1.0
+
+
+def present(bench, request):
+    bench.head = request
+    bench.head_since = bench.cycle
+    bench.presented_at[request.serial] = bench.cycle
+
+
+async def step_until_issued(bench, request, limit=200):
+    for _ in range(limit):
+        out = await bench.step()
+        if out.issue and out.mem_request is request:
+            return bench.cycle - 1
+    raise AssertionError("%r not issued in %d cycles" % (request, limit))
+
+
+@cocotb.test()
+async def test_model_retire_in_load_cycle(dut):
+    """A head that conflicts with an entry whose response is taken in its load cycle issues in the next cycle."""
+    bench = await new_bench(dut)
+    await bench.idle_until_ready()
+    quiet_memory(bench, 5)
+    write = bench.request(T_WRITE, bench.base, (0, 1), 0)
+    read = bench.request(T_READ, bench.base, (0, 2), 0)
+    bench.offer(write)
+    issued = await step_until_issued(bench, write)
+    while bench.cycle < issued + 5:
+        await bench.step()
+    present(bench, read)
+    out = await bench.step()
+    assert out.load and out.rsp_ready and out.rsp_live, "load and response not in one cycle"
+    out = await bench.step()
+    assert out.issue and out.mem_request is read, "the head waited for an entry already free"
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_model_head_meets_issue(dut):
+    """A head loaded in the cycle a conflicting request issues waits for that request's response."""
+    bench = await new_bench(dut)
+    await bench.idle_until_ready()
+    quiet_memory(bench, 10)
+    for kinds in ((T_WRITE, T_READ), (T_READ, T_WRITE), (T_ATOMIC, T_WRITE_MASKED)):
+        first = bench.request(kinds[0], bench.base + 2, (3, 1), 0, line=3)
+        second = bench.request(kinds[1], bench.base + 2, (2, 2), 0)
+        bench.offer(first)
+        bench.offer(second)
+        met = False
+        answered = None
+        while True:
+            out = await bench.step()
+            if out.issue and out.mem_request is first:
+                met = out.load and bench.head is None
+                assert met, "the second request was not loaded while the first issued"
+            if out.rsp_ready and out.msg_request is first:
+                answered = bench.cycle - 1
+            if out.issue and out.mem_request is second:
+                assert answered is not None and bench.cycle - 1 == answered + 1, \
+                    "second issued at %d, first answered at %s" % (bench.cycle - 1, answered)
+                break
+        await bench.drain()
+
+
+@cocotb.test()
+async def test_model_stale_response_after_reset(dut):
+    """A response to a request from before the reset is dropped, and its entry is not reused until mem_idle."""
+    bench = await new_bench(dut)
+    await bench.idle_until_ready()
+    quiet_memory(bench, 1)
+    bench.memory.hold = True
+    old = bench.request(T_READ, bench.base, (0, 4), 0)
+    bench.offer(old)
+    await step_until_issued(bench, old)
+    bench.memory.quiet_until = bench.cycle + 12
+    await bench.reset(1)
+
+    # the first access arrives in the first cycle after reset, and the stale response some cycles later
+    new = bench.request(T_READ, bench.base + 1, (0, 4), 0)
+    present(bench, new)
+    for _ in range(4):
+        out = await bench.step()
+        assert not out.mem_valid
+    bench.memory.hold = False
+    dropped = None
+    while True:
+        out = await bench.step()
+        if out.rsp_ready and dropped is None:
+            assert out.rsp_drop and not out.msg_valid, "stale response went to the packer"
+            dropped = bench.cycle - 1
+        if out.issue:
+            assert out.mem_request is new and dropped is not None and bench.model.mem_seen
+            assert bench.cycle - 1 > bench.memory.quiet_until, "issued before mem_idle was seen"
+            break
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_flush_presented(dut):
+    """A flush keeps a request presented on m_mem_req, which issues as an orphan, and drops one only staged."""
+    bench = await new_bench(dut)
+    await bench.idle_until_ready()
+    quiet_memory(bench, 3)
+    bench.memory.hold = True
+    blocker = bench.request(T_WRITE, bench.base, (1, 1), 0)
+    staged = bench.request(T_READ, bench.base, (1, 1), 0)
+    bench.offer(blocker)
+    bench.offer(staged)
+    await step_until_issued(bench, blocker)
+    for _ in range(3):
+        out = await bench.step()
+    assert bench.model.stage is not None and bench.model.stage.request is staged and not out.mem_valid
+    await bench.step(flush=1)
+    assert bench.model.stage is None, "a staged request not presented survived the flush"
+
+    # presented with m_mem_req_ready low through the flush
+    kept = bench.request(T_WRITE, bench.base + 1, (0, 4), 0)
+    bench.offer(kept)
+    for _ in range(3):
+        out = await bench.step(mem_ready=0)
+    assert out.mem_valid and out.mem_request is kept
+    out = await bench.step(mem_ready=0, flush=1)
+    assert out.mem_valid
+    out = await bench.step(mem_ready=1)
+    assert out.issue and out.mem_request is kept
+    bench.memory.hold = False
+    messages = 0
+    while bench.memory.held:
+        out = await bench.step()
+        messages += int(out.ev_completion)
+    assert messages == 0, "an orphan's response reached the packer"
+    assert bench.stats["dropped"] >= 2
+    await bench.drain()
