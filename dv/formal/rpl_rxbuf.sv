@@ -1,4 +1,4 @@
-// Formal harness of the receive buffer: NUM_VC 2, 8-bit payload, RX_DEPTH 32, regions of 8 or 4 slots in all for the switching bound
+// Formal harness of the receive buffer: 8-bit payload, RX_DEPTH 32, NUM_VC set by the job
 
 `include "olv_rpl_defs.vh"
 
@@ -22,12 +22,8 @@ module rpl_rxbuf #(
   localparam CNT_W = `OLV_RPL_CNT_W;
   localparam PAYLOAD_W = `OLV_RPL_PAYLOAD_W;
   localparam ADDR_W = $clog2(RX_DEPTH);
-  localparam HOLD = 8;
-`ifdef BOUND
-  localparam LIMIT = `BOUND;
-`else
-  localparam LIMIT = 10 * NUM_VC;
-`endif
+  // last cycle of the receive bound, counted from the first cycle of a wait
+  localparam LIMIT = (NUM_VC > 2) ? NUM_VC - 1 : 1;
 
   wire                    slot_busy;
   wire                    m_rx_valid;
@@ -81,11 +77,7 @@ module rpl_rxbuf #(
 
   always @(*) begin
     if (started) assume (local_size == last_size);
-`ifdef REGION_CAP
-    assume (size_sum <= `REGION_CAP);
-`else
     assume (size_sum <= RX_DEPTH);
-`endif
   end
 
   // size of a VC's region
@@ -157,36 +149,51 @@ module rpl_rxbuf #(
     end
   end
 
-  // cycles the presented payload has been on the port, this one included
-  reg       last_hold = 1'b0;
+  // the cycle before
+  reg            last_hold = 1'b0;
   reg [VC_W-1:0] last_vc;
   reg [PAYLOAD_W-1:0] last_data;
   reg [NUM_VC-1:0] last_ready;
-  reg [3:0] shown_reg = 4'd0;
-  reg [3:0] last_shown;
-  wire fresh = !last_hold || m_rx_vc != last_vc;
-  wire [3:0] shown = fresh ? 4'd1 : (shown_reg == HOLD) ? shown_reg : shown_reg + 4'd1;
+  reg            last_cleared = 1'b1;
+  reg            last_transfer;
+  reg            last_head_ready = 1'b0;
+  reg            last_open;
+  reg            last_waiting = 1'b0;
+  reg            last_taken;
+
+  // the tracked slot is its VC's head, written, not presented, and ready
+  wire track_ready = rst_n && track_full && track_head && m_rx_ready[track_vc] &&
+      !(m_rx_valid && m_rx_vc == track_vc);
+
+  // the tracked slot waits at its VC's head with its consumer ready
+  wire waiting = rst_n && track_full && track_head && m_rx_ready[track_vc];
+  reg [2:0] wait_count = 3'd0;
 
   always @(posedge clk) begin
-    last_hold  <= rst_n && m_rx_valid && !transfer && !flush;
-    last_vc    <= m_rx_vc;
-    last_data  <= m_rx_data;
+    last_hold <= rst_n && m_rx_valid && !transfer && !flush;
+    last_vc <= m_rx_vc;
+    last_data <= m_rx_data;
     last_ready <= m_rx_ready;
-    shown_reg  <= shown;
-    last_shown <= shown;
+    last_cleared <= !rst_n || flush;
+    last_transfer <= transfer;
+    last_head_ready <= track_ready && !flush;
+    last_open <= !m_rx_valid || transfer;
+    last_waiting <= waiting && !flush;
+    last_taken <= track_taken;
+    if (!rst_n || flush || !waiting || track_taken) wait_count <= 3'd0;
+    else if (wait_count != 3'd7) wait_count <= wait_count + 3'd1;
   end
 
-  // cycles the tracked slot has waited at its VC's head without a transfer
-  wire      waiting = rst_n && track_full && track_head;
-  reg [5:0] wait_count = 6'd0;
-  reg [2:0] quiet = 3'd0;
-  always @(posedge clk) begin
-    if (!rst_n || flush || !waiting || track_taken) wait_count <= 6'd0;
-    else if (wait_count != 6'h3F) wait_count <= wait_count + 6'd1;
-    quiet <= m_rx_ready[track_vc] ? 3'd0 : (quiet == 3'd7) ? quiet : quiet + 3'd1;
+  // A consumer keeps its ready high until a payload of its VC transfers,
+  // from the second cycle of the tracked slot's wait on.
+  always @(*) begin
+    if (last_waiting && !last_taken && !last_cleared) begin
+      for (v = 0; v < NUM_VC; v = v + 1) begin
+        if (last_ready[v] && !(last_transfer && last_vc == v)) assume (m_rx_ready[v]);
+      end
+    end
   end
 
-`ifndef CHECK_PROGRESS
   // lemmas on the buffer's own state, for the induction
   reg [ADDR_W-1:0] track_addr;
   always @(*) begin
@@ -231,26 +238,46 @@ module rpl_rxbuf #(
   always @(*) begin
     if (started && rst_n) begin
       if (!live) assert (dut.valid_reg == 0 && !dut.present_reg && !track_full);
-      assert (dut.valid_reg[track_addr] == track_full);
-      if (track_full) assert (dut.u_ram.memory[track_addr] == track_data);
+      assert (dut.valid_reg[track_addr] == track_full && dut.present_vc_reg < NUM_VC);
       if (dut.present_reg) begin
         assert (dut.valid_reg[dut.present_addr_reg]);
-        assert (m_rx_data == dut.u_ram.memory[dut.present_addr_reg]);
         if (m_rx_vc == track_vc && track_head) assert (dut.present_addr_reg == track_addr);
-        if (!fresh) assert (dut.age_reg == ((shown == HOLD) ? 3'd7 : shown - 1'b1));
-        else assert (dut.age_reg == 0);
       end
+`ifndef CHECK_PROGRESS
+      if (track_full) assert (dut.u_ram.memory[track_addr] == track_data);
+      if (dut.present_reg) assert (m_rx_data == dut.u_ram.memory[dut.present_addr_reg]);
+`endif
     end
   end
 
+`ifdef CHECK_PROGRESS
+  // Lemmas of the bound. With nothing presented, nothing was read in the
+  // cycle before, so at most the VC written then has a head to read. In a
+  // wait after its first cycle, the presented VC was read with its ready
+  // high, and it comes before the tracked VC in the round robin by no more
+  // than the cycles left.
+  reg [2:0] ahead;
+  reg [2:0] heads_open;
+  always @(*) begin
+    ahead = (track_vc >= m_rx_vc) ? track_vc - m_rx_vc : track_vc + NUM_VC - m_rx_vc;
+    heads_open = 0;
+    for (v = 0; v < NUM_VC; v = v + 1) heads_open = heads_open + dut.read_ok[v];
+  end
+
+  always @(*) begin
+    if (started && rst_n && live) begin
+      if (!dut.present_reg) assert (heads_open <= 1);
+      if (waiting && wait_count != 0) begin
+        assert (dut.present_reg && {1'b0, wait_count} + ahead <= LIMIT);
+        if (m_rx_vc != track_vc) assert (last_ready[m_rx_vc] && !(last_transfer && last_vc == m_rx_vc));
+      end
+    end
+  end
 `endif
 
 `ifdef CHECK_PROGRESS
-  // the tracked VC's consumer is ready at least once in every 8 cycles
-  always @(*) if (quiet == 3'd7) assume (m_rx_ready[track_vc]);
-
   always @(*) begin
-    if (started && rst_n) assert (wait_count <= LIMIT);
+    if (started && waiting) assert (wait_count <= LIMIT);
   end
 `else
   always @(*) begin
@@ -264,13 +291,19 @@ module rpl_rxbuf #(
         if (m_rx_vc == track_vc && track_head) assert (track_full && m_rx_data == track_data);
       end
 
-      // An untaken payload stays, or is replaced after the hold by the
-      // head of a VC that was ready while the presented one was not.
+      // An untaken payload stays, or is replaced by the head of a VC that
+      // was ready while the presented one was not.
       if (last_hold) begin
         assert (m_rx_valid);
         if (m_rx_vc == last_vc) assert (m_rx_data == last_data);
-        else assert (last_ready[m_rx_vc] && !last_ready[last_vc] && last_shown == HOLD);
+        else assert (last_ready[m_rx_vc] && !last_ready[last_vc]);
       end
+
+      // a ready VC's head replaces an untaken payload at once
+      if (last_hold && last_head_ready) assert (m_rx_valid && m_rx_vc != last_vc && last_ready[m_rx_vc]);
+
+      // after a transfer or with nothing presented, a ready VC's head goes first
+      if (!last_cleared && last_open && last_head_ready) assert (m_rx_valid && last_ready[m_rx_vc]);
     end
   end
 `endif
@@ -278,11 +311,11 @@ module rpl_rxbuf #(
   // reachability
   always @(*) begin
     if (started && rst_n) begin
-      cover (last_hold && m_rx_vc != last_vc);
+      if (NUM_VC > 1) cover (last_hold && m_rx_vc != last_vc);
       cover (track_taken && track_slot != 0);
       cover (track_taken && size_of(track_vc) == 1 && local_size[0+:CNT_W] != 0);
-      cover (transfer && last_hold && m_rx_vc == last_vc && last_shown == HOLD);
-      cover (wait_count == 12);
+      cover (transfer && last_hold && m_rx_vc == last_vc);
+      cover (track_taken && wait_count == LIMIT);
       cover (track_taken && {{(CNT_W - ADDR_W) {1'b0}}, track_slot} + 1'b1 == size_of(track_vc) &&
              track_slot != 0);
     end
