@@ -48,9 +48,6 @@ module olv_rpl_seq (
   localparam DIST_W = 9;
   localparam STEP = 8;
   localparam STEP_W = 4;
-  // bitmap rows of 16 bits
-  localparam ROW = 16;
-  localparam ROW_W = 4;
 
   reg  [  SEQ_W-1:0] ack_reg;
   reg  [  SEQ_W-1:0] ack_next;
@@ -81,9 +78,8 @@ module olv_rpl_seq (
 
   // acknowledgement step
   wire [   STEP-1:0] far;
-  wire [ 2*STEP-1:0] ahead_pair;
-  reg  [   STEP-1:0] ahead_moved;
-  wire [ STEP_W-1:0] step;
+  wire [ 3*STEP-1:0] ahead_pair;
+  wire [   STEP-1:0] ahead_moved;
   wire [  SEQ_W-1:0] ack_moved;
   wire [ WINDOW-1:0] ack_onehot;
   wire [ WINDOW-1:0] passed           [0:STEP-1];
@@ -138,9 +134,7 @@ module olv_rpl_seq (
   // The step over the 8 bits from a is worked out a cycle ahead and kept in
   // step_reg, so the NAK range starts from a flop. The bits passed are taken
   // from ahead_reg, which keeps the 256-bit clear mask off the step's flops.
-  assign step = step_reg;
-
-  assign ack_moved = ack_reg + {{(SEQ_W - STEP_W) {1'b0}}, step};
+  assign ack_moved = ack_reg + {{(SEQ_W - STEP_W) {1'b0}}, step_reg};
 
   // The next 8 bits are read from the bitmap at a+8 in parallel with the
   // step, and the bits from the new a are picked from both bytes at the end.
@@ -156,19 +150,12 @@ module olv_rpl_seq (
     end
   endgenerate
 
-  assign ahead_pair = {far, ahead_reg};
+  // The step is at most 8. The zero byte on top only keeps the select of
+  // its unused values 9 to 15 inside the vector, so they give no X.
+  assign ahead_pair  = {{STEP{1'b0}}, far, ahead_reg};
+  assign ahead_moved = ahead_pair[{1'b0, step_reg}+:STEP];
 
-  always @(*) begin : ahead_pick
-    integer shift;
-    ahead_moved = far;
-    for (shift = 0; shift < STEP; shift = shift + 1) begin
-      if (step == shift[STEP_W-1:0]) begin
-        ahead_moved = ahead_pair[shift+:STEP];
-      end
-    end
-  end
-
-  assign moved_dist = rx_dist - {{(DIST_W - STEP_W) {1'b0}}, step};
+  assign moved_dist  = rx_dist - {{(DIST_W - STEP_W) {1'b0}}, step_reg};
 
   genvar bit_index;
   generate
@@ -202,17 +189,13 @@ module olv_rpl_seq (
     end
   end
 
-  // The bit written is decoded in rows and columns of 16, and rx_write, which
-  // comes late, gates only the 16 rows, not all 256 bits.
-  wire [ROW-1:0] write_row = {{(ROW - 1) {1'b0}}, rx_write} << rx_seq[INDEX_W-1:ROW_W];
-  wire [ROW-1:0] write_column = {{(ROW - 1) {1'b0}}, 1'b1} << rx_seq[ROW_W-1:0];
-
-  genvar row;
-  generate
-    for (row = 0; row < ROW; row = row + 1) begin : g_set_row
-      assign set_mask[row*ROW+:ROW] = write_column & {ROW{write_row[row]}};
-    end
-  endgenerate
+  olv_rpl_write_decode #(
+      .WIDTH(WINDOW)
+  ) u_write_decode (
+      .write(rx_write),
+      .index(rx_seq[INDEX_W-1:0]),
+      .mask (set_mask)
+  );
 
   // gaps behind a DATA or ACK flit past n
   assign unseen_dist = unseen_reg[DIST_W-1:0] - ack_reg[DIST_W-1:0];
@@ -230,12 +213,12 @@ module olv_rpl_seq (
   // The timer runs while a number is known to be missing, and stops when a
   // reaches n. Stopping on the first NAKed number instead would leave a later
   // number of the same NAK, lost again, to the peer's replay timer.
-  assign timer_passed = (unseen_dist <= {{(DIST_W - STEP_W) {1'b0}}, step});
+  assign timer_passed = (unseen_dist <= {{(DIST_W - STEP_W) {1'b0}}, step_reg});
   // With n at a after this cycle's advance nothing is known to be missing, so
   // an expiry then stops the timer and sends nothing, to let an idle link
   // fall silent.
   assign timer_due = timer_run_reg && ll_link_up && (timer_count_reg >= cfg_nak_timeout);
-  assign timer_expire = timer_due && (unseen_dist > {{(DIST_W - STEP_W) {1'b0}}, step});
+  assign timer_expire = timer_due && (unseen_dist > {{(DIST_W - STEP_W) {1'b0}}, step_reg});
 
   // pending range, as distances from a
   assign start_dist = nak_start_reg[DIST_W-1:0] - ack_reg[DIST_W-1:0];
@@ -243,11 +226,11 @@ module olv_rpl_seq (
 
   // The part of the pending range that a passes in this cycle is dropped, so
   // the range stays inside [a, n] and later merges can't make it too long.
-  assign start_passed = (start_dist < {{(DIST_W - STEP_W) {1'b0}}, step});
-  assign keep = nak_pend_reg && !tx_nak_sent && (end_dist > {{(DIST_W - STEP_W) {1'b0}}, step});
-  assign keep_start = start_passed ? {{(DIST_W - STEP_W) {1'b0}}, step} : start_dist;
-  assign timer_end = (unseen_dist > {{(DIST_W - STEP_W) {1'b0}}, step}) ? unseen_dist :
-      {{(DIST_W - STEP_W) {1'b0}}, step} + 1'b1;
+  assign start_passed = (start_dist < {{(DIST_W - STEP_W) {1'b0}}, step_reg});
+  assign keep = nak_pend_reg && !tx_nak_sent && (end_dist > {{(DIST_W - STEP_W) {1'b0}}, step_reg});
+  assign keep_start = start_passed ? {{(DIST_W - STEP_W) {1'b0}}, step_reg} : start_dist;
+  assign timer_end = (unseen_dist > {{(DIST_W - STEP_W) {1'b0}}, step_reg}) ? unseen_dist :
+      {{(DIST_W - STEP_W) {1'b0}}, step_reg} + 1'b1;
   assign old_end = (!keep || (timer_expire && (timer_end > end_dist))) ? timer_end : end_dist;
 
   // next state
