@@ -50,73 +50,31 @@ module olv_mtl_hazard #(
   localparam TAG_W = `OLV_MTL_WIRE_TAG_W;
 
   // entries
-  reg     [        CPL_DEPTH-1:0] live_reg;
-  reg     [        CPL_DEPTH-1:0] live_next;
-  reg     [        CPL_DEPTH-1:0] orphan_reg;
-  reg     [        CPL_DEPTH-1:0] orphan_next;
-  reg     [   CPL_DEPTH*OP_W-1:0] op_reg;
-  reg     [  CPL_DEPTH*TAG_W-1:0] tag_reg;
-  reg     [  CPL_DEPTH*LANES-1:0] lines_reg;
-  reg     [CPL_DEPTH*MATCH_W-1:0] match_reg;
+  reg  [        CPL_DEPTH-1:0] live_reg;
+  reg  [        CPL_DEPTH-1:0] live_next;
+  reg  [        CPL_DEPTH-1:0] orphan_reg;
+  reg  [        CPL_DEPTH-1:0] orphan_next;
+  reg  [   CPL_DEPTH*OP_W-1:0] op_reg;
+  reg  [  CPL_DEPTH*TAG_W-1:0] tag_reg;
+  reg  [  CPL_DEPTH*LANES-1:0] lines_reg;
+  reg  [CPL_DEPTH*MATCH_W-1:0] match_reg;
 
   // staged request
-  reg     [          MATCH_W-1:0] staged_match_reg;
-  reg     [            LANES-1:0] staged_lines_reg;
-  reg                             staged_write_reg;
-  reg                             staged_ordered_reg;
-  reg                             staged_orphan_reg;
-  reg     [        CPL_DEPTH-1:0] conflict_reg;
-  reg     [        CPL_DEPTH-1:0] conflict_next;
+  reg  [          MATCH_W-1:0] staged_match_reg;
+  reg  [            LANES-1:0] staged_lines_reg;
+  reg                          staged_write_reg;
+  reg                          staged_ordered_reg;
+  reg                          staged_orphan_reg;
+  reg  [        CPL_DEPTH-1:0] conflict_reg;
+  reg  [        CPL_DEPTH-1:0] conflict_next;
 
   // fence: at most one ordered request is at memory, and then alone
-  reg                             fence_reg;
-  reg     [            CPL_W-1:0] fence_index_reg;
-
-  // Free list. The entry handed out is registered and moves only when it is
-  // taken or when none was free, so the tag of a request presented to the
-  // memory never changes under it. Taking the lowest free entry of the next
-  // state means an entry freed in this cycle can go out in the next.
-  reg                             free_valid_reg;
-  reg     [            CPL_W-1:0] free_index_reg;
-  reg     [        CPL_DEPTH-1:0] free_first;
-  wire    [        CPL_DEPTH-1:0] free_next;
-  wire    [        CPL_DEPTH-1:0] free_next_first;
-  reg     [            CPL_W-1:0] free_next_index;
-  integer                         i;
-
-  assign free_next = ~live_next;
-  assign free_next_first = free_next & ~(free_next - 1'b1);
-
-  always @(*) begin
-    free_next_index = {CPL_W{1'b0}};
-    for (i = 0; i < CPL_DEPTH; i = i + 1) begin
-      if (free_next_first[i]) begin
-        free_next_index = free_next_index | i[CPL_W-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      free_valid_reg <= 1'b1;
-      free_index_reg <= {CPL_W{1'b0}};
-    end else if (issue || !free_valid_reg) begin
-      free_valid_reg <= |free_next;
-      free_index_reg <= free_next_index;
-    end
-  end
-
-  always @(*) begin
-    free_first = {CPL_DEPTH{1'b0}};
-    free_first[free_index_reg] = free_valid_reg;
-  end
-
-  assign free_valid = free_valid_reg;
-  assign free_index = free_index_reg;
+  reg                          fence_reg;
+  reg  [            CPL_W-1:0] fence_index_reg;
 
   // response lookup
-  wire [CPL_DEPTH-1:0] retire_hit;
-  wire [    LANES-1:0] retire_lines;
+  wire [        CPL_DEPTH-1:0] retire_hit;
+  wire [            LANES-1:0] retire_lines;
 
   assign retire_hit = {{(CPL_DEPTH - 1) {1'b0}}, retire} << retire_index;
   assign retire_live = live_reg[retire_index];
@@ -130,6 +88,54 @@ module olv_mtl_hazard #(
   assign retire_first_line = retire_lines[0] ? 2'd0 : retire_lines[1] ? 2'd1 : retire_lines[2] ? 2'd2 : 2'd3;
   assign retire_line_count = {1'b0, retire_lines[0]} + {1'b0, retire_lines[1]} +
       {1'b0, retire_lines[2]} + {1'b0, retire_lines[3]} - 2'd1;
+
+  // Free list. The entry handed out is registered and moves only when it is
+  // taken or when none was free, so the tag of a request presented to the
+  // memory never changes under it. The next one is the lowest entry free
+  // after this cycle's response other than the one handed out now, which
+  // keeps issue off the search and lets an entry freed in this cycle go out
+  // in the next.
+  reg                     free_valid_reg;
+  reg     [    CPL_W-1:0] free_index_reg;
+  reg     [CPL_DEPTH-1:0] free_first;
+  wire    [CPL_DEPTH-1:0] free_other;
+  reg     [CPL_DEPTH-1:0] free_below;
+  reg     [    CPL_W-1:0] free_other_index;
+  integer                 i;
+
+  assign free_other = (~live_reg & ~free_first) | (retire_hit & live_reg);
+
+  // lowest set bit by a prefix OR in log steps, then its number
+  always @(*) begin
+    free_below = free_other << 1;
+    for (i = 1; i < CPL_DEPTH; i = i * 2) begin
+      free_below = free_below | (free_below << i);
+    end
+    free_other_index = {CPL_W{1'b0}};
+    for (i = 0; i < CPL_DEPTH; i = i + 1) begin
+      if (free_other[i] && !free_below[i]) begin
+        free_other_index = free_other_index | i[CPL_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_valid_reg <= 1'b1;
+      free_index_reg <= {CPL_W{1'b0}};
+    end else if (issue || !free_valid_reg) begin
+      free_valid_reg <= |free_other;
+      free_index_reg <= free_other_index;
+    end
+  end
+
+  always @(*) begin
+    free_first = {CPL_DEPTH{1'b0}};
+    free_first[free_index_reg] = free_valid_reg;
+  end
+
+  assign free_valid = free_valid_reg;
+  assign free_index = free_index_reg;
 
   // conflicts of the head
   reg  [CPL_DEPTH-1:0] head_hits;
