@@ -215,7 +215,7 @@ module olv_mtl_regs #(
     end
   end
 
-  assign irq = |(irq_status_reg & irq_enable_reg);
+  assign irq = rst_n & (|(irq_status_reg & irq_enable_reg));
 
   // event counters, saturating, cleared by any write
   //

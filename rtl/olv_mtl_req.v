@@ -453,7 +453,7 @@ module olv_mtl_req #(
     end
   end
 
-  assign m_rsp_valid = out_valid_reg;
+  assign m_rsp_valid = rst_n && out_valid_reg;
   assign m_rsp_id = out_id_reg;
   assign m_rsp_status = out_status_reg;
   assign m_rsp_data = out_data_reg;

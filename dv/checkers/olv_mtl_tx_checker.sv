@@ -94,8 +94,10 @@ module olv_mtl_tx_checker (
     assert property ((!owns_reg[v] || sent[v]) && !(sent[v] ? tx_credit_two[v] : tx_credit[v]) |=>
         !owns_reg[v]);
 
+    // The replay layer drops its credits in the flush cycle, in which the
+    // packer empties its flits.
     a_owner_credit :
-    assert property (owns_reg[v] |-> tx_credit[v]);
+    assert property (owns_reg[v] && !flush |-> tx_credit[v]);
 
     // a part-filled header-only flit passed over only for a flit that can go now
     a_yield_to_go_now :
