@@ -7,6 +7,7 @@ SIM_COCOTB = bash tools/sim_cocotb.sh
 # a black box there because its latch is the intended cell
 ELAB_CHECK = gatesyn lint --rules chip --no-latches --blackbox olv_lpm_clock_gate
 ELAB_CHECK_RPL = gatesyn lint --rules chip --no-latches --blackbox olv_rpl_clock_gate
+ELAB_CHECK_MTL = gatesyn lint --rules chip --no-latches --blackbox olv_mtl_clock_gate
 
 # synthesis: gatesyn with tools/synth.tcl, ASAP7 RVT cells at the slow corner
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
