@@ -1,4 +1,4 @@
-# Olivares-LPM and Olivares-RPL build, lint and test targets
+# Olivares-LPM, Olivares-RPL and Olivares-MTL build, lint and test targets
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
@@ -22,16 +22,25 @@ FILE_LIST_rpl_vc4 = rtl/olv_rpl_vc4.f
 FILE_LIST_rpl_small = rtl/olv_rpl_small.f
 FILE_LIST_rpl_rx256 = rtl/olv_rpl_rx256.f
 
-BLOCK_TOP = $(if $(filter rpl%,$(1)),olv_rpl,olv_lpm)
-LINT_WAIVERS = $(if $(filter rpl%,$(1)),rtl/olv_rpl_lint.vlt,rtl/olv_lpm_lint.vlt)
+# Olivares-MTL: the shipped build and the small test build
+MTL_BUILDS = mtl mtl_small
+FILE_LIST_mtl = rtl/olv_mtl.f
+FILE_LIST_mtl_small = rtl/olv_mtl_small.f
+
+BLOCK_OF = $(if $(filter rpl%,$(1)),rpl,$(if $(filter mtl%,$(1)),mtl,lpm))
+BLOCK_TOP = olv_$(call BLOCK_OF,$(1))
+LINT_WAIVERS = rtl/olv_$(call BLOCK_OF,$(1))_lint.vlt
 
 # A unit named by TOP is checked alone in its block's default build,
 # because the build parameters belong to the block's top.
 ifeq ($(TOP),olv_lpm)
-CHECK_BUILDS = $(BUILDS) $(RPL_BUILDS)
+CHECK_BUILDS = $(BUILDS) $(RPL_BUILDS) $(MTL_BUILDS)
 CHECK_TOP = $(call BLOCK_TOP,$(1))
 else ifneq ($(filter olv_rpl%,$(TOP)),)
 CHECK_BUILDS = rpl
+CHECK_TOP = $(TOP)
+else ifneq ($(filter olv_mtl%,$(TOP)),)
+CHECK_BUILDS = mtl
 CHECK_TOP = $(TOP)
 else
 CHECK_BUILDS = default
@@ -42,15 +51,17 @@ endif
 ELAB_BUILDS = $(filter-out rpl_vc1 rpl_vc3 rpl_vc4 rpl_small rpl_rx256,$(CHECK_BUILDS))
 
 .PHONY: all lint elab test coverage synth model model-ablate mutants formal clean
-.PHONY: $(addprefix lint-,$(BUILDS) $(RPL_BUILDS)) $(addprefix elab-,$(BUILDS) $(RPL_BUILDS)) lint-format
+ALL_BUILDS = $(BUILDS) $(RPL_BUILDS) $(MTL_BUILDS)
+.PHONY: $(addprefix lint-,$(ALL_BUILDS)) $(addprefix elab-,$(ALL_BUILDS)) lint-format
 
 all: lint elab test
 
-# lint: Verilator and slang on every shipped build and the Olivares-RPL
-# test builds, and the formatter's check of every RTL and synthesis view
+# lint: Verilator and slang on every shipped build and the Olivares-RPL and
+# Olivares-MTL test builds, and the formatter's check of every RTL and
+# synthesis view
 lint: $(addprefix lint-,$(CHECK_BUILDS)) lint-format
 
-$(addprefix lint-,$(BUILDS) $(RPL_BUILDS)): lint-%:
+$(addprefix lint-,$(ALL_BUILDS)): lint-%:
 	verilator --lint-only -Wall $(call LINT_WAIVERS,$*) -f $(FILE_LIST_$*) --top-module $(call CHECK_TOP,$*)
 	slang --quiet -Werror -f $(FILE_LIST_$*) --top $(call CHECK_TOP,$*)
 
@@ -72,6 +83,9 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 elab-rpl:
 	$(ELAB_CHECK_RPL) --top $(call CHECK_TOP,rpl) -f $(FILE_LIST_rpl)
+
+$(addprefix elab-,$(MTL_BUILDS)): elab-%:
+	$(ELAB_CHECK_MTL) --top $(call CHECK_TOP,$*) -f $(FILE_LIST_$*)
 
 # test: every run of dv/tests.list and dv/unit/*/tests.list, on the simulator
 # or with SIM=verilator on Verilator (ONLY=REGEX keeps the runs whose name
