@@ -676,7 +676,20 @@ request's lanes, a WRITE or WRITE_MASKED with WRITE_DONE and an ATOMIC with
 ATOMIC_DONE carrying the old value. With ``s_mem_rsp_error`` the status is
 MEMORY_ERROR, ``CNT_MEMORY_ERROR`` counts and a READ_DATA carries no data.
 The completer sends its response messages one per cycle. When a memory
-response and an ADDRESS_ERROR answer are both ready, they take turns.
+response and an ADDRESS_ERROR answer are both ready, they take turns: after
+a memory response the answer goes first, and after an answer the memory
+response, with the memory first after reset. An ATOMIC_DONE with an error
+status carries an old value of zero. ``CNT_MEMORY_ERROR`` and
+``CNT_ADDRESS_ERROR`` count the response messages sent, so an error
+response of an orphan is not counted.
+
+A request takes the lowest free entry. ``m_mem_req_tag`` and every other
+field stay steady while a request is presented. The aperture and
+``CTRL.CPL_ENABLE`` are applied as they stand in the cycle the request
+reaches the head of the issue order. ``m_mem_req_amo_op`` and
+``m_mem_req_amo_size`` are zero for a READ or a WRITE. The first request
+after reset issues no earlier than the cycle after ``mem_idle`` is first
+seen high.
 
 The memory must return exactly one response per request, with the tag of an
 entry at memory. A response with any other tag is a fault of the memory,
@@ -747,7 +760,9 @@ Where requests meet
        conflicting new requests and count as at memory for the fence.
    * - A flush while a request is presented on ``m_mem_req``
      - The request is not withdrawn. It is issued when taken, as an orphan.
-       A request at the head that was not yet presented is dropped.
+       A request at the head that was not yet presented is dropped, and so
+       is an ADDRESS_ERROR answer not yet sent. A memory response presented
+       in the flush cycle is taken and dropped.
 
 Errors
 ------
