@@ -10,7 +10,18 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
 from mtl_agents import Agent, Layout
-from mtl_flit import OK, STATUS_NAME, VC_REQ, VC_RSP, CheckError, byte_mask_of_lines, lanes_of
+from mtl_flit import (
+    OK,
+    SLOT_MASK,
+    SLOT_W,
+    STATUS_NAME,
+    VC_REQ,
+    VC_RSP,
+    CheckError,
+    byte_mask_of_lines,
+    decode_header,
+    lanes_of,
+)
 from mtl_link import Link
 from mtl_memory import Memory
 from olv_bench_base import BenchBase, Driven
@@ -44,6 +55,11 @@ BUILDS = {"mtl": (256, 10, 64), "mtl_small": (32, 4, 8)}
 
 REQ_FIELDS = ("op", "id", "addr", "lines", "ordered", "mask", "data", "amo_op", "amo_size")
 MEM_FIELDS = ("op", "addr", "lines", "mask", "data", "amo_op", "amo_size", "tag")
+
+
+def describe(payload):
+    headers = [payload >> (SLOT_W * slot) & SLOT_MASK for slot in range(4)]
+    return [decode_header(header) for header in headers if header]
 
 
 def read(handle):
@@ -337,8 +353,9 @@ class Bench(BenchBase):
                 self.fail("port %s: s_tx_valid raised with s_tx_ready low" % name)
             else:
                 payload = read(h["s_tx_data"])
-                self.link.taken(port.side, vc, payload, cycle)
+                # the model learns the payload's requests before the link may lose it
                 messages = model.tx_payload(name, vc, payload, cycle)
+                self.link.taken(port.side, vc, payload, cycle)
                 port.flits[vc] += 1
                 if any(message.lanes for message in messages):
                     port.data_flits[vc] += 1
@@ -365,6 +382,8 @@ class Bench(BenchBase):
                 payload = port.rx_data.value
                 self.link.transferred(port.side, vc, cycle)
                 model.rx_payload(name, vc, payload, cycle)
+                if self.trace:
+                    self.log.info("trace %d %s receives VC %d %s", cycle, name, vc, describe(payload))
                 for listener in port.listeners:
                     listener("rx", cycle, vc, payload)
                 self.progress()
@@ -426,6 +445,7 @@ class Bench(BenchBase):
         if port.side.pulse:
             model.flush_pulse(name, cycle)
             self.cover("flush at %s" % name)
+            self.log.info("cycle %d: tl_flushed at %s", cycle, name)
 
         # registers
         if (read(h["s_apb_psel"]) and read(h["s_apb_penable"])
@@ -493,21 +513,29 @@ class Bench(BenchBase):
             port.agent.stall_rate = 0.0
             port.agent.response_ready = 1.0
 
+        # a quarantined tag waits for its late response, which may still be in the peer's packer
         def drained():
-            return not self.owed() and not self.link.owed()
+            return not self.owed() and not self.link.owed() and not any(
+                self.model.port(port.name).tags for port in self.ports)
 
         try:
             await self.wait_until(drained, limit, "drain of both ports")
         except CheckError as error:
             details = []
             for port in self.ports:
-                pending = list(self.model.port(port.name).pending.values())[:3]
-                details.append("%s: %d pending %s, memory %d" % (port.name, len(self.model.port(port.name).pending),
-                                                                 pending, len(port.memory.outstanding)))
+                state = self.model.port(port.name)
+                details.append("%s: %d pending %s, %d tags held %s, memory %d"
+                               % (port.name, len(state.pending), list(state.pending.values())[:3], len(state.tags),
+                                  list(state.tags.values())[:3], len(port.memory.outstanding)))
             raise CheckError("%s: %s" % (error, "; ".join(details)))
 
     async def check_counters(self, names=None):
-        """Counters and interrupt status against the model, where the model knows them exactly."""
+        """Counters and interrupt status against the model, where the model knows them exactly.
+
+        A few idle cycles first let a message that arrived last leave the
+        receive register, where the model has already counted it.
+        """
+        await self.idle(8)
         for port in self.ports:
             state = self.model.port(port.name)
             for counter in names or COUNTERS:

@@ -16,6 +16,7 @@ class Side:
         self.peer = None
         self.initial = [8, 8]
         self.credits = [0, 0]
+        self.debt = [0, 0]
         self.returns = []
         self.inflight = [deque(), deque()]
         self.last_arrival = [0, 0]
@@ -26,6 +27,7 @@ class Side:
         self.up_at = None
         self.pulse = 0
         self.pulse_at = None
+        self.pulse_due = 0
         self.in_reset = True
         self.stall_probability = 0.1
         self.gap_probability = 0.1
@@ -61,6 +63,7 @@ class Side:
 
     def restart(self):
         self.credits = list(self.initial)
+        self.debt = [0, 0]
         self.returns = []
         self.last_arrival = [0, 0]
 
@@ -105,15 +108,23 @@ class Link:
         self.epoch = 0
         self.episodes = 0
         self.errors = []
+        self.uncredited = {}
 
     def side(self, name):
         return self.a if name == "A" else self.b
 
     def set_credits(self, credits):
-        """New region sizes, taking effect at once: the payloads outstanding still hold theirs."""
+        """New region sizes. A larger region adds credits at once. A smaller one keeps back the
+        next credits returned, because a credit once granted is only ever used by a payload."""
         for side in self.sides:
             for vc in range(NUM_VC):
-                side.credits[vc] += credits[vc] - side.initial[vc]
+                change = credits[vc] - side.initial[vc]
+                if change >= 0:
+                    paid = min(side.debt[vc], change)
+                    side.debt[vc] -= paid
+                    side.credits[vc] += change - paid
+                else:
+                    side.debt[vc] -= change
             side.initial = list(credits)
 
     def at(self, cycle, action):
@@ -134,6 +145,9 @@ class Link:
             if due:
                 side.returns = [entry for entry in side.returns if entry[0] > cycle]
                 for _, vc in due:
+                    if side.debt[vc]:
+                        side.debt[vc] -= 1
+                        continue
                     side.credits[vc] += 1
                     if side.credits[vc] > side.initial[vc]:
                         self.errors.append("link: VC %d credits of %s above the region" % (vc, side.name))
@@ -193,9 +207,13 @@ class Link:
 
     def transferred(self, side, vc, cycle):
         """The side's m_rx payload was taken by its consumer in this cycle."""
-        side.arrived[vc].popleft()
+        payload = side.arrived[vc].popleft()
         side.presented = None
         side.delivered[vc] += 1
+        if self.uncredited.get(payload):
+            # an injected payload never took a credit
+            self.uncredited[payload] -= 1
+            return
         low, high = self.return_delay
         side.peer.returns.append((cycle + self.rng.randint(low, high), vc))
 
@@ -206,6 +224,7 @@ class Link:
         side.peer.last_arrival[vc] = arrival
         side.peer.inflight[vc].append((arrival, payload))
         side.injected[vc] += 1
+        self.uncredited[payload] = self.uncredited.get(payload, 0) + 1
 
     # episodes
 
@@ -255,22 +274,23 @@ class Link:
         side.peer.discard_inbound()
         peer = side.peer
 
+        # up_at is left alone, as the release may already have set it
         def cause(when):
             peer.discard_inbound()
             peer.up = 0
             peer.pulse_at = when
             peer.flushes += 1
             peer.flush_cycles.append(when)
-            peer.up_at = None
 
-        self.at(cycle + 1 + gap, cause)
+        peer.pulse_due = cycle + 1 + gap
+        self.at(peer.pulse_due, cause)
 
     def release(self, side, cycle, down):
         """side left reset in this cycle; both sides come up after down cycles."""
         side.in_reset = False
         when = cycle + down
         for each in self.sides:
-            each.up_at = max(when, (each.pulse_at or 0) + 1) + self.rng.randint(0, 3)
+            each.up_at = max(when, (each.pulse_at or 0) + 1, each.pulse_due + 1) + self.rng.randint(0, 3)
 
     def owed(self):
         return any(side.presented is not None or any(side.arrived) or any(side.peer.inflight) for side in self.sides)

@@ -69,6 +69,10 @@ RW_REGISTERS = {
     REG_PACK_WAIT: (4, 0xF),
 }
 
+# registers that decide ADDRESS_ERROR
+APERTURE_REGISTERS = (REG_CTRL, REG_APERTURE_BASE_LO, REG_APERTURE_BASE_HI, REG_APERTURE_LIMIT_LO,
+                      REG_APERTURE_LIMIT_HI)
+
 IRQ_TIMEOUT = 0
 IRQ_BAD_RESPONSE = 1
 IRQ_MALFORMED = 2
@@ -109,6 +113,7 @@ class Config:
     def __init__(self):
         self.values = {address: reset for address, (reset, _) in RW_REGISTERS.items()}
         self.pending = []
+        self.changed = 0
 
     def write(self, address, value, cycle):
         if address in RW_REGISTERS:
@@ -119,6 +124,8 @@ class Config:
             due = [entry for entry in self.pending if entry[0] <= cycle]
             self.pending = [entry for entry in self.pending if entry[0] > cycle]
             for _, address, value in due:
+                if address in APERTURE_REGISTERS and self.values[address] != value:
+                    self.changed = cycle
                 self.values[address] = value
 
     @property
@@ -168,11 +175,12 @@ class PortModel:
         self.flush_cycles = []
         self.resets = 0
         self.reset_cycle = None
-        self.idle_seen = True
+        self.idle_seen = False
         self.done = []
         self.sent_total = 0
         self.statuses = dict.fromkeys(STATUS_NAME, 0)
         self.up = 0
+        self.orphans_retired = 0
 
     def count(self, name, irq=None):
         self.counts[name] = min(self.counts[name] + 1, COUNTER_MAX)
@@ -200,6 +208,7 @@ class Model:
         self.b.peer = self.a
         self.ports = {"A": self.a, "B": self.b}
         self.injected = {}
+        self.carried = {}
         self.errors = []
         self.sequence = 0
         self.rsp_slack = 4 * num_tags + 400
@@ -211,6 +220,10 @@ class Model:
 
     def fail(self, text):
         self.errors.append(text)
+
+    def note(self, text):
+        if self.bench.trace:
+            self.bench.log.info("model: %s", text)
 
     @property
     def epoch(self):
@@ -242,20 +255,25 @@ class Model:
         except CheckError as error:
             self.fail("port %s: flit on VC %d breaks the format: %s" % (name, vc, error))
             return []
+        carried = []
         for message in messages:
             if message.type in REQUEST_TYPES:
-                self._request_message(port, message, cycle)
+                request = self._request_message(port, message, cycle)
+                if request is not None:
+                    carried.append(request)
             else:
                 self._completion_message(port, message, cycle)
+        if carried:
+            self.carried.setdefault((name, payload), []).extend(carried)
         return messages
 
     def _request_message(self, port, message, cycle):
         port.count("REQUEST")
         while port.unsent:
             request = port.unsent[0]
-            if self._same_request(request, message):
+            if self._same_request(request, message) and self._message_fields(request, message) is None:
                 break
-            if request.may_time_out and request.status is None:
+            if request.may_time_out and request.status in (None, TIMEOUT):
                 # answered with TIMEOUT at s_req, which its response will show
                 port.unsent.popleft()
                 request.local = TIMEOUT
@@ -267,7 +285,7 @@ class Model:
             self.fail("port %s: sent %r with no request accepted for it" % (port.name, message))
             return
         port.unsent.popleft()
-        if request.status is not None:
+        if request.status is not None and request.status != TIMEOUT:
             self.fail("port %s: %r sent after its response %s" % (port.name, request, STATUS_NAME[request.status]))
         problem = self._message_fields(request, message)
         if problem:
@@ -286,6 +304,7 @@ class Model:
         port.sent_total += 1
         request.address_error = not port.peer.config.admits(request.block)
         port.to_memory.append(request)
+        return request
 
     def _same_request(self, request, message):
         kind = TYPE_OF_KIND.get(request.kind)
@@ -320,9 +339,14 @@ class Model:
         requester = port.peer
         request = requester.tags.get(message.tag)
         stale = False
-        if request is None or request.completion is not None or request.epoch != self.epoch:
-            # a requester that was reset or flushed meanwhile never sees it
+        if request is None:
             request = requester.stale_tags.get(message.tag)
+            stale = True
+        elif request.completion is not None:
+            if hasattr(request.completion[0], "header"):
+                self.fail("port %s: second response %r for %r" % (port.name, message, request))
+                return
+            # its requester was flushed meanwhile, so the link drops this one
             stale = True
         if request is None:
             self.fail("port %s: %r for tag %d, which no request holds" % (port.name, message, message.tag))
@@ -343,7 +367,7 @@ class Model:
         if message.status == ADDRESS_ERROR:
             if request.access is not None:
                 self.fail("port %s: ADDRESS_ERROR for %r, which reached memory" % (port.name, request))
-            elif not request.address_error:
+            elif not request.address_error and not self._aperture_moved(port, request):
                 self.fail("port %s: ADDRESS_ERROR for %r inside the aperture" % (port.name, request))
             if request in requester.to_memory:
                 # it is answered in its place in the order
@@ -387,7 +411,7 @@ class Model:
                 port.count("MALFORMED", IRQ_MALFORMED)
             return
         if vc != VC_RSP:
-            for request in self._requests_in(port.peer, payload):
+            for request in self.carried.pop((port.peer.name, payload), ()):
                 request.delivered = cycle
             return
         for slot in range(4):
@@ -406,6 +430,7 @@ class Model:
             if request.timed_out and not request.late:
                 request.late = True
                 port.count("LATE_RESPONSE")
+                self.note("late response for %r arrives at %d" % (request, cycle))
                 del port.tags[message.tag]
 
     # the peer's memory
@@ -423,7 +448,8 @@ class Model:
             if self._access_matches(candidate, access):
                 request = requester.to_memory.popleft()
                 break
-            if candidate.address_error:
+            if candidate.address_error or self._aperture_moved(completer, candidate) and not completer.config.admits(
+                    candidate.block):
                 candidate.skipped = True
                 requester.to_memory.popleft()
                 continue
@@ -435,7 +461,7 @@ class Model:
         if request is None:
             self.fail("memory %s: took %r with no request of port %s left for it" % (name, access, requester.name))
             return
-        if request.address_error:
+        if request.address_error and not self._aperture_moved(completer, request):
             self.fail("memory %s: %r took effect outside the aperture" % (name, request))
         request.access = access
         access.request = request
@@ -453,6 +479,10 @@ class Model:
                           "(%s, taken %d)" % (name, request, cycle, earlier, why, other.taken))
             self.orders_checked += 1
 
+    def _aperture_moved(self, completer, request):
+        """The completer's enable or aperture changed since the request was sent, so either answer is right."""
+        return completer.config.changed >= request.sent
+
     def _access_matches(self, request, access):
         if access.block != request.block or access.lines != request.lanes:
             return False
@@ -466,28 +496,13 @@ class Model:
         bits = bits_of_bytes(request.mask)
         return access.op == OP_WRITE and access.mask == request.mask and access.data & bits == request.data & bits
 
-    def _requests_in(self, requester, payload):
-        """The requests of requester whose messages a VC 0 payload carries."""
-        found = []
-        for slot in range(4):
-            header = payload >> (SLOT_W * slot) & SLOT_MASK
-            message = decode_header(header)
-            if message.type not in REQUEST_TYPES:
-                break
-            request = requester.tags.get(message.tag)
-            if request is not None and request.message is not None and request.message.header == header:
-                found.append(request)
-            if message.type == T_WRITE_MASKED:
-                break
-        return found
-
     def lost_payload(self, sender, vc, payload):
         """The replay-layer model discarded a payload that sender had handed over."""
         if payload in self.injected:
             del self.injected[payload]
             return
         if vc == VC_REQ:
-            for request in self._requests_in(self.port(sender), payload):
+            for request in self.carried.pop((sender, payload), ()):
                 request.lost = True
 
     def _may_skip(self, request):
@@ -506,6 +521,8 @@ class Model:
 
     def mem_retire(self, name, access, cycle):
         completer = self.port(name)
+        if access.orphan:
+            completer.orphans_retired += 1
         if access.error and not access.orphan:
             completer.count("MEMORY_ERROR")
         if access.error and access.orphan:
@@ -534,12 +551,12 @@ class Model:
             if status == TIMEOUT:
                 port.count("TIMEOUT", IRQ_TIMEOUT)
         elif request.tag is None:
-            # never sent: a timeout at s_req, or a flush took it from the packer
-            if status == TIMEOUT and request.may_time_out:
-                request.local = TIMEOUT
+            # Not sent yet: a timeout at s_req, a completion timeout of a message still in the
+            # packer (sent later with its tag quarantined), or a flush took it from the packer.
+            age = cycle - request.accepted
+            if status == TIMEOUT and (request.may_time_out or age > (config.ticks - 1) * config.tick):
+                request.timed_out = True
                 port.count("TIMEOUT", IRQ_TIMEOUT)
-                if request in port.unsent:
-                    port.unsent.remove(request)
             elif status == LINK_RESET and request.reset_due is not None:
                 pass
             elif request in port.unsent and status in (OK, ADDRESS_ERROR, MEMORY_ERROR):
@@ -561,6 +578,7 @@ class Model:
                     # its response message lost the race and is dropped as late
                     request.late = True
                     port.count("LATE_RESPONSE")
+                    self.note("response for %r arrived at %d, before its TIMEOUT" % (request, arrived[1]))
                     port.tags.pop(request.tag, None)
             elif status == LINK_RESET:
                 problem = "LINK_RESET with no flush since it was accepted"
@@ -678,5 +696,6 @@ class Model:
             for request in port.pending.values():
                 self.fail("port %s: %r never answered" % (port.name, request))
             for request in port.unsent:
-                self.fail("port %s: %r accepted and never sent or answered" % (port.name, request))
+                if not (request.status == TIMEOUT and request.may_time_out):
+                    self.fail("port %s: %r accepted and never sent or answered" % (port.name, request))
 

@@ -200,6 +200,8 @@ def make_model():
     bench = FakeBench()
     model = Model(bench, 32, 4, 8)
     for port in model.ports.values():
+        port.idle_seen = True
+    for port in model.ports.values():
         port.config.write(0x008, 3, 0)
         port.config.write(0x028, 0xFFFFFFFF, 0)
         port.config.write(0x02C, 0x1FFFF, 0)

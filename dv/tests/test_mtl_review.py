@@ -113,18 +113,22 @@ async def m2_atomic_contention(dut):
 async def m3_port_reset(dut):
     """Each port reset alone in mid-traffic, with requests at its memory answered after the reset."""
     bench = await make_bench(dut, 3)
+    # mostly reads and no fences, so that many requests are at each memory at once
     for port in bench.ports:
         port.memory.latency = (10, 60)
         port.memory.error_rate = 0.0
+        port.agent.ordered_rate = 0.0
+        port.agent.mix = {"read": 85, "write": 5, "masked": 5, "atomic": 5}
     bench.start_traffic(0.6, 1.0)
     for port in (bench.a, bench.b):
-        await bench.cycles(400)
+        await bench.cycles(300)
+        await bench.wait_until(lambda: len(port.memory.outstanding) >= 4, 500, "four requests at memory %s" % port.name)
         busy = len(port.memory.outstanding)
         first = port.agent.make("read", take_id=False)
         seen = await bench.reset_port(port, bench.rng.randint(1, 6), bench.rng.randint(0, 4), first_request=first)
         bench.log.info("port %s reset with %d requests at its memory", port.name, busy)
-        if busy == 0:
-            raise CheckError("port %s: nothing at its memory when it was reset" % port.name)
+        if busy < 3:
+            raise CheckError("port %s: only %d requests at its memory when it was reset" % (port.name, busy))
         if seen["pready"] != 1 or seen["prdata"] != ID_VALUE or seen["pslverr"]:
             raise CheckError("port %s: APB read of ID in the first cycle after reset saw %s" % (port.name, seen))
         await bench.wait_until(lambda: first.status is not None, 20, "answer to the first request after reset")
@@ -135,6 +139,10 @@ async def m3_port_reset(dut):
     await bench.drain()
     bench.final_checks()
     for port in bench.ports:
+        orphans = bench.model.port(port.name).orphans_retired
+        bench.log.info("port %s: %d orphaned memory responses taken and dropped", port.name, orphans)
+        if not orphans:
+            raise CheckError("port %s: no orphaned memory response came back" % port.name)
         if ok_count(bench, port.name) < 20:
             raise CheckError("port %s: only %d requests ended OK" % (port.name, ok_count(bench, port.name)))
 
@@ -155,13 +163,17 @@ async def m4_header_flits_do_not_wait(dut):
             sent[vc].add(cycle)
 
     bench.a.listeners.append(listener)
+    # no fences and no slow answers, which would stop the peer's receive and so the credits
     for port in bench.ports:
         port.side.stall_probability = 0.0
         port.side.gap_probability = 0.0
         port.memory.error_rate = 0.0
         port.memory.ready_probability = 1.0
+        port.memory.latency = (1, 8)
+        port.memory.long_rate = 0.0
         port.agent.response_ready = 1.0
         port.agent.stall_rate = 0.0
+        port.agent.ordered_rate = 0.0
     bench.a.agent.mix = {"read": 1}
     bench.b.agent.mix = {"write": 1}
     bench.a.agent.set_rate(0.3)
