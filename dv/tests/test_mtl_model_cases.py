@@ -1,11 +1,4 @@
-"""The cases that the model of the completer's issue pipeline needs each of its rules for, on the pair.
-
-Each rule taken out of a copy of the model gives a counterexample: a
-conflict bit kept for an entry freed in the load cycle, a conflict with the
-request issuing in the load cycle missed, and a response from before a
-reset taken for a new request. Each test drives the pair into that case
-over a sweep of timings.
-"""
+"""Cases of the completer issue-pipeline model on the pair: conflicts in the load cycle, stale answers after reset."""
 
 import cocotb
 
