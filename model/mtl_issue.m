@@ -5,17 +5,19 @@
 -- into the issue stage, and its conflict vector and aperture result are
 -- taken from that cycle. Each "clock" rule then draws this cycle's inputs:
 -- the memory response presented (any entry at memory, in any order),
--- m_mem_req_ready, room in the packer for one response message, the free
--- entry the free list hands out, and a flush or a reset of the layer.
+-- m_mem_req_ready, room in the packer for one response message, and a
+-- flush or a reset of the layer. The free list hands out the lowest free
+-- entry; which one it is changes none of the checks.
 --
--- Sizes: two entries, two blocks of two lines, reads and writes, each
+-- Sizes: two entries, one block of two lines (two lines that don't
+-- overlap stand for two blocks that don't match), reads and writes, each
 -- ordered or not, inside the aperture or not. An atomic is issued as a
 -- write of one line, which the one-line writes stand for. Out of the
 -- aperture, only one request is drawn, since nothing else of it is
--- looked at. One flush and one reset. Blocks match exactly here, so the false
--- conflicts of the 12-bit match are left out; they only delay. Also left
--- out: request data and byte masks, memory errors (same path as an OK
--- response), and the packer beyond one message of room per cycle.
+-- looked at. One flush and one reset. Left out: the false conflicts of the
+-- 12-bit block match (they only delay), request data and byte masks,
+-- memory errors (same path as an OK response), and the packer beyond room
+-- for one message per cycle.
 --
 -- Three rules have a constant, all true here, and the Makefile runs a copy
 -- with each one off and expects the copy to fail. LOAD_DROPS_RETIRE: no
@@ -26,7 +28,7 @@
 
 const
   ENTRIES: 2;
-  BLOCKS: 2;
+  BLOCKS: 1;
   NSEQ: 2;
   RESETS: 1;
   FLUSHES: 1;
@@ -68,6 +70,8 @@ var
   rx: held_t;
   stage: held_t;
   conflict_bits: array [entry_t] of boolean;
+  stage_orphan: boolean;
+  address_first: boolean;
   entry: array [entry_t] of entry_rec_t;
   mem: array [entry_t] of mem_state_t;
   seen_idle: boolean;
@@ -128,6 +132,17 @@ begin
   return exists e: entry_t do !busy(e) end;
 end;
 
+-- the free list hands out the lowest free entry
+function lowest_free(): entry_t;
+begin
+  for e: entry_t do
+    if !busy(e) then
+      return e;
+    end;
+  end;
+  return 0;
+end;
+
 function bits_clear(): boolean;
 begin
   return forall e: entry_t do !conflict_bits[e] end;
@@ -140,12 +155,14 @@ begin
          & !ordered_at_memory() & (!stage.req.ordered | at_memory() = 0);
 end;
 
--- a response message, memory or ADDRESS_ERROR, needs room in the packer
-function wants_room(rsp: pick_t; ev: event_t): boolean;
+-- response messages into the packer, which takes none while flushing
+function answer_wants(ev: event_t): boolean;
 begin
-  if ev = QUIET & stage.full & !stage.req.inside then
-    return true;
-  end;
+  return ev = QUIET & stage.full & !stage.req.inside;
+end;
+
+function memory_wants(rsp: pick_t; ev: event_t): boolean;
+begin
   if rsp < ENTRIES & ev = QUIET & seen_idle then
     return entry[rsp].state = LIVE;
   end;
@@ -170,6 +187,7 @@ end;
 procedure empty_stage();
 begin
   empty(stage);
+  stage_orphan := false;
   for e: entry_t do
     conflict_bits[e] := false;
   end;
@@ -186,6 +204,7 @@ begin
     end;
   end;
   seen_idle := !MEM_IDLE_RULE;
+  address_first := false;
   next_in := 0;
   next_out := 0;
 end;
@@ -233,10 +252,10 @@ end;
 ruleset rsp: pick_t; ready: boolean; room: boolean; f: entry_t; ev: event_t do
   rule "clock"
     (rsp = ENTRIES | mem[rsp] != NONE)
-    & (ready -> may_issue() & ev = QUIET)
-    & (room -> wants_room(rsp, ev))
+    & (ready -> may_issue() & ev != RESET)
+    & (room -> answer_wants(ev) | memory_wants(rsp, ev))
     & (f != 0 -> ready)
-    & (ready -> !busy(f))
+    & (ready -> f = lowest_free())
     & (ev = FLUSH -> flushes > 0)
     & (ev = RESET -> resets > 0 & rsp = ENTRIES)
   ==>
@@ -246,6 +265,7 @@ ruleset rsp: pick_t; ready: boolean; room: boolean; f: entry_t; ev: event_t do
     issuing: boolean;
     answering: boolean;
     loading: boolean;
+    valid_now: boolean;
     idle_now: boolean;
     bits: array [entry_t] of boolean;
   begin
@@ -255,8 +275,11 @@ ruleset rsp: pick_t; ready: boolean; room: boolean; f: entry_t; ev: event_t do
       reset_layer();
     else
       idle_now := mem_idle();
+      valid_now := may_issue();
 
-      -- memory response
+      -- memory response and ADDRESS_ERROR take turns at the packer
+      answering := answer_wants(ev) & room
+                   & (address_first | !memory_wants(rsp, ev));
       retiring := ENTRIES;
       taken := false;
       if rsp < ENTRIES then
@@ -268,11 +291,16 @@ ruleset rsp: pick_t; ready: boolean; room: boolean; f: entry_t; ev: event_t do
           assert busy(rsp) "response for a free entry";
           if entry[rsp].state = ORPHAN | ev = FLUSH then
             retiring := rsp;
-          elsif room then
+          elsif room & !answering then
             retiring := rsp;
             taken := true;
           end;
         end;
+      end;
+      if taken then
+        address_first := true;
+      elsif answering then
+        address_first := false;
       end;
 
       cover "entry retires while the stage waits only for it"
@@ -282,12 +310,13 @@ ruleset rsp: pick_t; ready: boolean; room: boolean; f: entry_t; ev: event_t do
 
       -- issue stage leaves, to memory or with ADDRESS_ERROR
       issuing := ready;
-      answering := stage.full & !stage.req.inside & room & !taken & ev = QUIET;
       if issuing | answering then
         assert stage.req.seq = next_out "request left out of arrival order";
         next_out := (next_out + 1) % NSEQ;
       end;
       cover "address error answered" answering;
+      cover "address error ahead of a memory response"
+        answering & memory_wants(rsp, ev);
       if issuing then
         for e: entry_t do
           if busy(e) & e != retiring then
@@ -321,7 +350,7 @@ ruleset rsp: pick_t; ready: boolean; room: boolean; f: entry_t; ev: event_t do
       end;
       if issuing then
         assert mem[f] = NONE "entry still at memory";
-        entry[f].state := LIVE;
+        entry[f].state := stage_orphan ? ORPHAN : LIVE;
         entry[f].block := stage.req.block;
         entry[f].lines := stage.req.lines;
         entry[f].write := is_write(stage.req.kind);
@@ -336,12 +365,17 @@ ruleset rsp: pick_t; ready: boolean; room: boolean; f: entry_t; ev: event_t do
         empty_stage();
       end;
 
-      -- tl_flushed
+      -- tl_flushed keeps a request presented on m_mem_req, as an orphan
       if ev = FLUSH then
         flushes := flushes - 1;
         empty(rx);
-        empty_stage();
-        next_out := next_in;
+        if valid_now & !issuing then
+          stage_orphan := true;
+          next_in := (next_out + 1) % NSEQ;
+        else
+          empty_stage();
+          next_out := next_in;
+        end;
         for e: entry_t do
           if entry[e].state = LIVE then
             entry[e].state := ORPHAN;
@@ -350,6 +384,9 @@ ruleset rsp: pick_t; ready: boolean; room: boolean; f: entry_t; ev: event_t do
       end;
 
       seen_idle := seen_idle | idle_now;
+      if valid_now & !issuing then
+        assert may_issue() "m_mem_req withdrawn";
+      end;
     end;
   end;
 end;
@@ -392,6 +429,9 @@ cover "ordered request at memory"
 
 cover "orphan at memory"
   exists e: entry_t do entry[e].state = ORPHAN end;
+
+cover "request kept on m_mem_req through a flush"
+  stage_orphan;
 
 cover "stale request dropped after reset"
   exists e: entry_t do mem[e] = STALE end;
