@@ -52,7 +52,17 @@ module olv_mtl_cpl_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Flops start with random values in simulation, so the checks wait for the
+  // first clock edge in reset. The flag has a declared initial value.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  default disable iff (!rst_n || !reset_seen);
 
   // mem_idle seen since reset, kept apart from the design's own flag
   logic seen;

@@ -38,7 +38,17 @@ module olv_mtl_hazard_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Flops start with random values in simulation, so the checks wait for the
+  // first clock edge in reset. The flag has a declared initial value.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  default disable iff (!rst_n || !reset_seen);
 
   // Our own copy of the table, kept from the handshakes alone
   logic [CPL_DEPTH-1:0] live;

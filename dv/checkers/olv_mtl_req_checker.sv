@@ -68,7 +68,17 @@ module olv_mtl_req_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Flops start with random values in simulation, so the checks wait for the
+  // first clock edge in reset. The flag has a declared initial value.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  default disable iff (!rst_n || !reset_seen);
 
   // properties that look one cycle back hold from the second cycle out of reset
   logic settled;

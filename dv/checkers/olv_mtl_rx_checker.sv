@@ -32,7 +32,17 @@ module olv_mtl_rx_checker (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Flops start with random values in simulation, so the checks wait for the
+  // first clock edge in reset. The flag has a declared initial value.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  default disable iff (!rst_n || !reset_seen);
 
   // messages of a payload: slot 0, then every slot that is not EMPTY,
   // unless a WRITE_MASKED in slot 0 owns the flit
