@@ -43,9 +43,23 @@ RPL_DATA_FILES = {
     "olv_rpl_rxbuf.v": "unit:rpl_rxbuf",
     "olv_rpl_crc.v": "unit:rpl_crc",
 }
+# Olivares-MTL: the requester, register file and hazard table are control,
+# the packer, receive unit and completer the data path. The requester and
+# the packer carry the widest share.
+MTL_CONTROL_FILES = {
+    "olv_mtl_regs.v": "test_mtl_errors",
+    "olv_mtl_req.v": "unit:mtl_req",
+    "olv_mtl_hazard.v": "unit:mtl_cpl",
+}
+MTL_DATA_FILES = {
+    "olv_mtl_tx.v": "unit:mtl_tx",
+    "olv_mtl_rx.v": "unit:mtl_rx",
+    "olv_mtl_cpl.v": "unit:mtl_cpl",
+}
 BLOCK_FILES = {
     "lpm": (CONTROL_FILES, DATA_FILES),
     "rpl": (RPL_CONTROL_FILES, RPL_DATA_FILES),
+    "mtl": (MTL_CONTROL_FILES, MTL_DATA_FILES),
 }
 
 # fault operators, tried in order from a position that rotates per row
@@ -108,8 +122,14 @@ def main():
     parser.add_argument("--control", type=int, default=15, help="rows from the control units")
     parser.add_argument("--data", type=int, default=15, help="rows from the data-path units")
     parser.add_argument("--block", choices=sorted(BLOCK_FILES), default="lpm")
+    parser.add_argument("--unit", help="draw from this RTL file of the block only, when its tests first pass")
     args = parser.parse_args()
     control_files, data_files = BLOCK_FILES[args.block]
+    if args.unit:
+        if args.unit not in control_files and args.unit not in data_files:
+            parser.error("%s is no unit file of block %s" % (args.unit, args.block))
+        control_files = {name: test for name, test in control_files.items() if name == args.unit}
+        data_files = {name: test for name, test in data_files.items() if name == args.unit}
 
     rows = read_table() if os.path.exists(TABLE) else []
     taken = {(row["file"], str(row["line"])) for row in rows}

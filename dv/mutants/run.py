@@ -82,6 +82,8 @@ def plant(row, tree):
 def test_pattern(row):
     """Run names of the row's test, for the test target's ONLY filter."""
     test = row["test"]
+    if test.startswith("unit:mtl_"):
+        return "^test_olv_%s_" % test[len("unit:") :]
     if test.startswith("unit:rpl_"):
         # the shipped build's runs only, to keep the run short
         return "^test_olv_%s_rpl_s" % test[len("unit:") :]
