@@ -26,9 +26,14 @@ mkdir -p "$results"
 cp "$netlist" "$results/1_2_yosys.v"
 cp "$sdc" "$results/1_2_yosys.sdc"
 
+# The flow's make must run its steps one at a time: it names some files
+# only as by-products of the step before, so under make -j it asks for them
+# before they exist and stops after floorplan. It would inherit -j and the
+# job server from a parallel make above, and with them that make's own
+# variables, so it gets an empty MAKEFLAGS. Each step uses NUM_CORES threads.
 cd "$work"
 date +%s >start
-make -f "$FLOW_HOME/Makefile" \
+env -u MAKEFLAGS -u MFLAGS make -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$config" \
   WORK_HOME="$work" \
   OPENROAD_EXE="$router" \

@@ -7,10 +7,12 @@ PNR_SYNTH_THREADS ?= 4
 # layout: the OpenROAD flow run on laypnr
 LAYOUT = bash tools/layout.sh
 
-# equivalence of a netlist with the RTL, by eqcheck; Olivares-RPL's cones
-# through its CRC trees and RAM macros get a longer search on four threads
+# equivalence of a netlist with the RTL, by eqcheck. Olivares-RPL's
+# synthesized netlist is proved with its CRC trees apart, and its routed
+# netlist against the synthesized one register by register.
 EQUIVALENCE = bash tools/equivalence.sh
-EQUIVALENCE_RPL = EQUIVALENCE_BUDGET=7200 EQUIVALENCE_THREADS=4 bash tools/equivalence.sh
+EQUIVALENCE_RPL = EQUIVALENCE_BUDGET=7200 EQUIVALENCE_THREADS=4 EQUIVALENCE_BOXES=olv_rpl_crc bash tools/equivalence.sh
+EQUIVALENCE_NETLISTS_RPL = EQUIVALENCE_BUDGET=7200 EQUIVALENCE_THREADS=4 bash tools/equivalence_netlists.sh
 
 # gate-level runs on Poppy with the ASAP7 cell models
 GATE_SIM = bash tools/gate_sim.sh
