@@ -169,11 +169,12 @@ pnr-xstart: pnr-layout
 	$(GATE_SIM) xstart $(PNR_ROUTED) $(PNR_DIR)/xstart_routed
 
 # pnr-rpl: the Olivares-RPL shipped build through synthesis with its RAMs as
-# macros, layout at both corners, the sign-off summary and equivalence of the
-# routed netlist with the macro-mapped RTL, then at gate level with the RAM
-# macro models one pair test with corrupt and dropped flits on two
-# synthesized netlists, and the reset check from unknown flops on the
-# synthesized and the routed netlist
+# macros, layout at both corners, the sign-off summary, equivalence of the
+# synthesized netlist with the macro-mapped RTL and of the routed netlist
+# with the synthesized one, then at gate level with the RAM macro models one
+# pair test with corrupt and dropped flits on two synthesized netlists, and
+# the reset check from unknown flops on the synthesized and the routed
+# netlist
 PNR_RPL_DIR = $(BUILD)/pnr_rpl
 PNR_RPL_NETLIST = $(PNR_RPL_DIR)/synth/olv_rpl_synth.v
 PNR_RPL_ROUTED = $(PNR_RPL_DIR)/layout/results/asap7/olv_rpl/base/6_final.v
@@ -199,7 +200,9 @@ pnr-rpl-signoff: pnr-rpl-layout
 	python3 syn/layout_summary.py $(PNR_RPL_DIR)/layout olv_rpl
 
 pnr-rpl-equivalence: pnr-rpl-layout
-	$(EQUIVALENCE_RPL) olv_rpl $(FILE_LIST_rpl) $(PNR_RPL_ROUTED) $(PNR_RPL_DIR)/synth/stages $(PNR_RPL_DIR)/equivalence \
+	$(EQUIVALENCE_RPL) olv_rpl $(FILE_LIST_rpl) $(PNR_RPL_NETLIST) $(PNR_RPL_DIR)/synth/stages $(PNR_RPL_DIR)/equivalence \
+		$(SYNTH_LIBS) $(SYNTH_RPL_MACRO_LIBS)
+	$(EQUIVALENCE_NETLISTS_RPL) olv_rpl $(PNR_RPL_NETLIST) $(PNR_RPL_ROUTED) $(PNR_RPL_DIR)/equivalence_routed \
 		$(SYNTH_LIBS) $(SYNTH_RPL_MACRO_LIBS)
 
 RPL_GATE_TEST = test_rpl_perf 'corrupt_recovery$$' 1
