@@ -62,6 +62,8 @@ def quiet(bench):
         port.memory.latency = (2, 6)
         port.agent.response_ready = 1.0
         port.agent.stall_rate = 0.0
+        # a stall drawn during bring-up would otherwise run on
+        port.agent.stall = 0
 
 
 def request_of(port, op, block, first=0, lines=1, mask=None, amo_op=AMO_ADD, amo_size=1, offset=0):

@@ -30,6 +30,8 @@ def steady(bench):
         port.memory.latency = (HOLD, HOLD)
         port.agent.response_ready = 1.0
         port.agent.stall_rate = 0.0
+        # a stall drawn during bring-up would otherwise run on
+        port.agent.stall = 0
 
 
 def make(port, kind, block, first=0, lines=1, ordered=0):

@@ -27,6 +27,8 @@ def quiet(bench):
         port.memory.latency = (2, 6)
         port.agent.response_ready = 1.0
         port.agent.stall_rate = 0.0
+        # a stall drawn during bring-up would otherwise run on
+        port.agent.stall = 0
 
 
 def read_request(port, block, first=0, lines=1):
@@ -44,6 +46,33 @@ def write_request(port, block, first=0, lines=1):
     request.mask = byte_mask_of_lines(lanes_of(first, lines))
     request.ordered = 0
     return request
+
+
+def match_only_requests_still_owed(bench):
+    """Keeps the model from matching a memory request to an identical one lost before a flush or reset.
+
+    The model takes the first request in order whose fields match. A
+    request sent before its completer's latest flush or reset, and not yet
+    presented on m_mem_req by then, was dropped, so a later request with
+    the same fields must not be matched to it.
+    """
+    model = bench.model
+    original = model._access_matches
+
+    def matches(request, access):
+        if not hasattr(access, "taken"):
+            # the model's view of a request on m_mem_req at a flush
+            return original(request, access)
+        completer = model.port(request.port).peer
+        ends = list(completer.flush_cycles)
+        if completer.reset_cycle is not None:
+            ends.append(completer.reset_cycle)
+        presented = access.presented if access.presented is not None else access.taken
+        if request.sent is not None and any(request.sent <= end < presented for end in ends):
+            return False
+        return original(request, access)
+
+    model._access_matches = matches
 
 
 class ReleaseWatch:
@@ -79,6 +108,7 @@ class ReleaseWatch:
 
 async def reset_alone(dut, variant, name):
     bench = await make_bench(dut, variant)
+    match_only_requests_still_owed(bench)
     quiet(bench)
     rng = bench.rng
     port = bench.a if name == "A" else bench.b
