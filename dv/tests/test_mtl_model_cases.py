@@ -3,10 +3,9 @@
 import cocotb
 
 from mtl_bench import Bench
-from mtl_flit import AMO_ADD, OK, OP_ATOMIC, OP_READ, OP_WRITE, CheckError, byte_mask_of_lines, lanes_of
+from mtl_flit import AMO_ADD, OK, OP_READ, CheckError, byte_mask_of_lines, lanes_of
 
 HOLD = 10 ** 6
-LANE_MASK = (1 << 512) - 1
 
 
 async def make_bench(dut, variant):
