@@ -16,6 +16,7 @@ module olv_rpl #(
     input  wire [     `OLV_RPL_VC_W-1:0] s_tx_vc,
     input  wire [`OLV_RPL_PAYLOAD_W-1:0] s_tx_data,
     output wire [            NUM_VC-1:0] tx_credit,
+    output wire [            NUM_VC-1:0] tx_credit_two,
 
     // transaction layer, receive
     output wire                          m_rx_valid,
@@ -221,6 +222,7 @@ module olv_rpl #(
       .peer_init_seen     (peer_init_seen),
       .local_size         (local_size),
       .tx_credit          (tx_credit),
+      .tx_credit_two      (tx_credit_two),
       .tx_slot            (tx_slot),
       .init_due           (init_due),
       .ack_due            (ack_due),

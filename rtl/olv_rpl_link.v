@@ -42,6 +42,7 @@ module olv_rpl_link #(
 
     // transmit scheduling
     output wire [                NUM_VC-1:0] tx_credit,
+    output wire [                NUM_VC-1:0] tx_credit_two,
     output wire [NUM_VC*`OLV_RPL_SLOT_W-1:0] tx_slot,
     output wire                              init_due,
     output wire                              ack_due,
@@ -376,13 +377,17 @@ module olv_rpl_link #(
       reg  [SLOT_W-1:0] slot_reg;
       reg  [SLOT_W-1:0] slot_next;
       reg               tx_credit_reg;
+      reg               tx_credit_two_reg;
       reg  [ CNT_W-1:0] sent_reg;
       reg               mark_reg;
       wire [ CNT_W-1:0] init_size;
       wire [ CNT_W-1:0] in_flight;
       wire [ CNT_W-1:0] in_flight_next;
+      wire [   CNT_W:0] in_flight_two;
       wire              credit_kept;
       wire              credit_init;
+      wire              credit_two_kept;
+      wire              credit_two_init;
       wire [ CNT_W-1:0] ret_step;
       wire [ CNT_W-1:0] slot_inc;
       wire [ CNT_W-1:0] freed_count;
@@ -432,6 +437,11 @@ module olv_rpl_link #(
       assign credit_kept = (in_flight_next < peer_size_reg);
       assign credit_init = (init_size != {CNT_W{1'b0}});
 
+      // second credit, on the same counts as the first
+      assign in_flight_two = {1'b0, in_flight_next} + {{(CNT_W - 1) {1'b0}}, 2'd2};
+      assign credit_two_kept = (in_flight_two <= {1'b0, peer_size_reg});
+      assign credit_two_init = (init_size > {{(CNT_W - 1) {1'b0}}, 1'b1});
+
       always @(posedge clk) begin
         if (!rst_n) begin
           local_size_reg <= {CNT_W{1'b0}};
@@ -451,11 +461,13 @@ module olv_rpl_link #(
           peer_freed_reg <= {CNT_W{1'b0}};
           slot_reg <= {SLOT_W{1'b0}};
           tx_credit_reg <= 1'b0;
+          tx_credit_two_reg <= 1'b0;
         end else begin
           used_reg <= used_next;
           peer_freed_reg <= peer_freed_next;
           slot_reg <= slot_next;
           tx_credit_reg <= running_next && (take_init ? credit_init : credit_kept);
+          tx_credit_two_reg <= running_next && (take_init ? credit_two_init : credit_two_kept);
         end
       end
 
@@ -464,6 +476,7 @@ module olv_rpl_link #(
       assign local_size[v*CNT_W+:CNT_W] = local_size_reg;
       assign tx_slot[v*SLOT_W+:SLOT_W] = slot_reg;
       assign tx_credit[v] = tx_credit_reg;
+      assign tx_credit_two[v] = tx_credit_two_reg;
 
       // receive side: freed counts owed to the peer
       assign freed_count = freed[v*CNT_W+:CNT_W];

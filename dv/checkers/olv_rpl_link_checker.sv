@@ -19,6 +19,7 @@ module olv_rpl_link_checker #(
     input logic                             rx_enable,
     input logic                             flush,
     input logic [               NUM_VC-1:0] tx_credit,
+    input logic [               NUM_VC-1:0] tx_credit_two,
     input logic [NUM_VC*`OLV_RPL_SLOT_W-1:0] tx_slot,
     input logic                             init_due,
     input logic                             ack_due,
@@ -80,10 +81,13 @@ module olv_rpl_link_checker #(
   logic                       ret_in_range;
   logic                       all_back;
   logic [         NUM_VC-1:0] credit_expected;
+  logic [         NUM_VC-1:0] credit_two_expected;
   logic                       take_init;
   logic [`OLV_RPL_MAX_VC-1:0] credit_any;
+  logic [`OLV_RPL_MAX_VC-1:0] credit_two_any;
 
   assign credit_any = `OLV_RPL_MAX_VC'(tx_credit);
+  assign credit_two_any = `OLV_RPL_MAX_VC'(tx_credit_two);
 
   assign take_init  = rx_init && (state == INIT || (state == RUNNING && !rx_init_seen));
 
@@ -115,6 +119,7 @@ module olv_rpl_link_checker #(
       in_flight[v] = used[v] - returned[v];
       all_back = all_back && (in_flight[v] == '0);
       credit_expected[v] = running && (in_flight[v] < peer_size[v]);
+      credit_two_expected[v] = running && (int'(in_flight[v]) + 2 <= int'(peer_size[v]));
       if (int'(ret_vc) == v) begin
         ret_in_range = (CNT_W'(ret_count - returned[v]) <= in_flight[v]);
       end
@@ -263,6 +268,12 @@ module olv_rpl_link_checker #(
   a_credit_used :
   assert property (tx_data_load |-> credit_any[tx_data_vc]);
 
+  a_credit_two_model :
+  assert property (tx_credit_two == credit_two_expected);
+
+  a_credit_two_within :
+  assert property ((tx_credit_two & ~tx_credit) == '0);
+
   a_return_judged :
   assert property (ret_valid |-> ev_credit_err == !ret_in_range);
 
@@ -280,6 +291,10 @@ module olv_rpl_link_checker #(
 
       a_in_flight_design :
       assert property (in_flight_all[v*CNT_W+:CNT_W] == in_flight[v]);
+
+      // a second credit leaves one for the next cycle, whatever is sent now
+      a_credit_two_next :
+      assert property (tx_credit_two[v] && !flush |=> tx_credit[v]);
 
       // a new flit never takes a slot still in flight
       a_slot_free :
@@ -338,6 +353,14 @@ module olv_rpl_link_checker #(
   c_credit_out :
   cover property (running && tx_credit != {NUM_VC{1'b1}});
 
+  c_credit_last :
+  cover property (tx_data_load && credit_any[tx_data_vc] &&
+      !credit_two_any[tx_data_vc]);
+
+  c_credit_two_used :
+  cover property (tx_data_load && credit_two_any[tx_data_vc] ##1
+      tx_data_load && $stable(tx_data_vc));
+
   c_quiesce_running :
   cover property (ll_quiesce_ack && running);
 
@@ -371,6 +394,7 @@ bind olv_rpl_link olv_rpl_link_checker #(
     .rx_enable      (rx_enable),
     .flush          (flush),
     .tx_credit      (tx_credit),
+    .tx_credit_two  (tx_credit_two),
     .tx_slot        (tx_slot),
     .init_due       (init_due),
     .ack_due        (ack_due),

@@ -55,6 +55,7 @@ module rpl_link #(
   wire                        peer_init_seen;
   wire [  NUM_VC*CNT_W-1:0]   local_size;
   wire [        NUM_VC-1:0]   tx_credit;
+  wire [        NUM_VC-1:0]   tx_credit_two;
   wire [ NUM_VC*SLOT_W-1:0]   tx_slot;
   wire                        init_due;
   wire                        ack_due;
@@ -90,6 +91,7 @@ module rpl_link #(
       .peer_init_seen     (peer_init_seen),
       .local_size         (local_size),
       .tx_credit          (tx_credit),
+      .tx_credit_two      (tx_credit_two),
       .tx_slot            (tx_slot),
       .init_due           (init_due),
       .ack_due            (ack_due),
@@ -175,6 +177,7 @@ module rpl_link #(
       reg  [ PEER_MAX-1:0] freed_map;
       reg  [    MAP_W:0]   free_slot;
       integer              offset;
+      reg                  two_kept;
 
       // slots the return frees, from the peer's head in slot order
       always @(*) begin
@@ -221,7 +224,18 @@ module rpl_link #(
 
           // sizes change only with nothing in flight
           if (take_init && !flush) assert (count == 0);
+
+          // one and two credits, from the slots in flight
+          assert (tx_credit[v] == (running && count < size));
+          assert (tx_credit_two[v] == (running && count + 2 <= size));
+
+          // two credits leave one for the next cycle, whatever was sent
+          if (two_kept) assert (tx_credit[v]);
         end
+      end
+
+      always @(posedge clk) begin
+        two_kept <= rst_n && tx_credit_two[v] && !flush;
       end
 
       // lemmas for the induction: the slots in flight run from the peer's
@@ -259,6 +273,8 @@ module rpl_link #(
       cover (g_vc[0].returned && g_vc[0].step == 2 && g_vc[0].count == 3);
       cover (ev_credit_err && dut.ret_vc_reg == 0);
       cover (running && tx_credit == 0 && g_vc[0].size != 0 && g_vc[1].size != 0);
+      cover (g_vc[0].load && tx_credit[0] && !tx_credit_two[0] && g_vc[0].size == 3);
+      cover (g_vc[1].two_kept && g_vc[1].count == g_vc[1].size - 1 && g_vc[1].size == 4);
     end
   end
 

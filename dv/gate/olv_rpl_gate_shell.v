@@ -16,6 +16,7 @@ module olv_rpl #(
     input  wire [     `OLV_RPL_VC_W-1:0] s_tx_vc,
     input  wire [`OLV_RPL_PAYLOAD_W-1:0] s_tx_data,
     output wire [            NUM_VC-1:0] tx_credit,
+    output wire [            NUM_VC-1:0] tx_credit_two,
 
     // transaction layer, receive
     output wire                          m_rx_valid,
@@ -72,6 +73,7 @@ module olv_rpl #(
       .s_tx_vc(s_tx_vc),
       .s_tx_data(s_tx_data),
       .tx_credit(tx_credit),
+      .tx_credit_two(tx_credit_two),
       .m_rx_valid(m_rx_valid),
       .m_rx_ready(m_rx_ready),
       .m_rx_vc(m_rx_vc),

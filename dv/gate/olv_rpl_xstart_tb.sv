@@ -17,6 +17,7 @@ module olv_rpl_xstart_tb;
   // inputs held at rest: transaction layer idle and ready, link down
   wire s_tx_ready;
   wire [NUM_VC-1:0] tx_credit;
+  wire [NUM_VC-1:0] tx_credit_two;
   wire m_rx_valid;
   wire [VC_W-1:0] m_rx_vc;
   wire [PAYLOAD_W-1:0] m_rx_data;
@@ -40,6 +41,7 @@ module olv_rpl_xstart_tb;
       .s_tx_vc({VC_W{1'b0}}),
       .s_tx_data({PAYLOAD_W{1'b0}}),
       .tx_credit(tx_credit),
+      .tx_credit_two(tx_credit_two),
       .m_rx_valid(m_rx_valid),
       .m_rx_ready({NUM_VC{1'b1}}),
       .m_rx_vc(m_rx_vc),
@@ -88,6 +90,7 @@ module olv_rpl_xstart_tb;
   task automatic check_controls;
     check_bits("s_tx_ready", s_tx_ready, 1);
     check_bits("tx_credit", tx_credit, NUM_VC);
+    check_bits("tx_credit_two", tx_credit_two, NUM_VC);
     check_bits("m_rx_valid", m_rx_valid, 1);
     check_bits("m_rx_vc", m_rx_vc, VC_W);
     check_bits("tl_up", tl_up, 1);
