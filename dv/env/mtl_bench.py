@@ -62,6 +62,20 @@ def describe(payload):
     return [decode_header(header) for header in headers if header]
 
 
+class MemoryView:
+    """The fields of a request presented on m_mem_req, named as the memory's accesses are."""
+
+    def __init__(self, op, block, lines, mask, data, amo_op, amo_size, tag):
+        self.op = op
+        self.block = block
+        self.lines = lines
+        self.mask = mask
+        self.data = data
+        self.amo_op = amo_op
+        self.amo_size = amo_size
+        self.tag = tag
+
+
 def read(handle):
     value = handle.value
     return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
@@ -407,6 +421,8 @@ class Bench(BenchBase):
                 access = port.memory.take(cycle, tag, op, block, lines, mask, data, amo_op, amo_size)
                 access.presented = port.mem_valid_since
                 model.mem_issue(name, access, cycle, port.memory)
+                if self.trace:
+                    self.log.info("trace %d memory %s takes %r for %r", cycle, name, access, access.request)
                 port.mem_shown = None
                 self.progress()
             else:
@@ -417,6 +433,9 @@ class Bench(BenchBase):
         if port.mem_presented is not None and read(h["s_mem_rsp_ready"]):
             access = port.memory.retire(cycle)
             model.mem_retire(name, access, cycle)
+            if self.trace:
+                self.log.info("trace %d memory %s answer taken: %r%s%s", cycle, name, access,
+                              " error" * access.error, " orphan" * access.orphan)
             self.progress()
 
         # responses, before a flush of this cycle is judged
@@ -443,7 +462,10 @@ class Bench(BenchBase):
             port.shown = None
 
         if port.side.pulse:
-            model.flush_pulse(name, cycle)
+            presented = None
+            if port.mem_shown is not None:
+                presented = MemoryView(*port.mem_shown)
+            model.flush_pulse(name, cycle, presented)
             self.cover("flush at %s" % name)
             self.log.info("cycle %d: tl_flushed at %s", cycle, name)
 

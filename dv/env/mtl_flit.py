@@ -252,21 +252,35 @@ def encode_payload(messages, data=0, mask=None):
     return payload
 
 
-def malformed_payload(rng, vc, num_tags):
-    """A flit whose every message the receive unit must drop, and the number of messages it counts."""
-    noise = rng.getrandbits(DATA_W) << DATA_LO
-    choices = ["empty", "unknown", "wrong_vc", "two_unknown"]
+MALFORMED_KINDS = ("empty", "empty_then_slots", "unknown", "wrong_vc", "two_unknown", "past_block", "amo_op",
+                   "amo_unaligned", "status", "rsp_past_block", "tag")
+
+
+def malformed_kinds(vc, num_tags):
+    """The malformed flits that can be made for a VC and a build."""
+    kinds = ["empty", "empty_then_slots", "unknown", "wrong_vc", "two_unknown"]
     if vc == VC_REQ:
-        choices += ["past_block", "amo_op", "amo_unaligned"]
+        kinds += ["past_block", "amo_op", "amo_unaligned"]
     else:
-        choices += ["status", "rsp_past_block"]
+        kinds += ["status", "rsp_past_block"]
         if num_tags < 1 << WIRE_TAG_W:
-            choices.append("tag")
-    kind = rng.choice(choices)
+            kinds.append("tag")
+    return kinds
+
+
+def malformed_payload(rng, vc, num_tags, kinds=None, kind=None):
+    """A flit whose every message the receive unit must drop, the number of messages it counts, and its kind."""
+    noise = rng.getrandbits(DATA_W) << DATA_LO
+    if kind is None:
+        kind = rng.choice([name for name in malformed_kinds(vc, num_tags) if kinds is None or name in kinds])
     tag = rng.randrange(min(num_tags, 1 << WIRE_TAG_W))
     if kind == "empty":
+        return noise, 1, kind
+    if kind == "empty_then_slots":
         # whatever follows an EMPTY slot 0, the flit counts once
-        rest = rng.getrandbits(3 * SLOT_W) << SLOT_W if rng.random() < 0.5 else 0
+        rest = 0
+        for slot in range(1, NUM_SLOTS):
+            rest |= (rng.getrandbits(SLOT_W) | 1) << (SLOT_W * slot)
         return noise | rest, 1, kind
     if kind in ("unknown", "two_unknown"):
         headers = [rng.choice((5, 6, 7, 11, 12, 13, 14, 15)) | tag << 4]

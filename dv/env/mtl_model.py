@@ -375,7 +375,7 @@ class Model:
                     ahead = requester.to_memory.popleft()
                     if ahead is request:
                         break
-                    if not self._may_skip(ahead):
+                    if not ahead.lost and not ahead.skipped:
                         self.fail("port %s: ADDRESS_ERROR for %r before %r went to memory"
                                   % (port.name, request, ahead))
             return
@@ -445,15 +445,16 @@ class Model:
         request = None
         while requester.to_memory:
             candidate = requester.to_memory[0]
+            if self._may_skip(candidate):
+                requester.to_memory.popleft()
+                self.lost_requests += 1
+                continue
             if self._access_matches(candidate, access):
                 request = requester.to_memory.popleft()
                 break
             if candidate.address_error or self._aperture_moved(completer, candidate) and not completer.config.admits(
                     candidate.block):
                 candidate.skipped = True
-                requester.to_memory.popleft()
-                continue
-            if self._may_skip(candidate):
                 requester.to_memory.popleft()
                 continue
             self.fail("memory %s: took %r where %r was next in order" % (name, access, candidate))
@@ -506,18 +507,8 @@ class Model:
                 request.lost = True
 
     def _may_skip(self, request):
-        """A request that the link lost, or that reached a completer flushed since."""
-        completer = self.port(request.port).peer
-        if request.lost or request.delivered is not None and any(
-                cycle >= request.delivered for cycle in completer.flush_cycles):
-            request.lost = True
-            self.lost_requests += 1
-            return True
-        if completer.reset_cycle is not None and request.sent is not None and request.sent <= completer.reset_cycle:
-            request.lost = True
-            self.lost_requests += 1
-            return True
-        return False
+        """A request known lost: the link dropped it, or its completer was flushed or reset after it arrived."""
+        return request.lost
 
     def mem_retire(self, name, access, cycle):
         completer = self.port(name)
@@ -621,8 +612,19 @@ class Model:
 
     # flushes and resets
 
-    def flush_pulse(self, name, cycle):
+    def flush_pulse(self, name, cycle, presented=None):
+        """tl_flushed at port name; presented is the request left on its m_mem_req, if any."""
         port = self.port(name)
+
+        # What the completer received is gone, except the request presented to memory.
+        kept = presented is None
+        for request in port.peer.to_memory:
+            if request.delivered is None or request.lost:
+                continue
+            if not kept and not request.address_error and self._access_matches(request, presented):
+                kept = True
+                continue
+            request.lost = True
         port.flush_cycles.append(cycle)
         port.count("FLUSH", IRQ_FLUSH)
         for counter in ("ADDRESS_ERROR", "MEMORY_ERROR", "MALFORMED", "LATE_RESPONSE", "COMPLETION", "REQUEST"):
@@ -661,6 +663,9 @@ class Model:
         port.stale_tags.update(port.tags)
         port.tags.clear()
         port.idle_seen = False
+        # every request of the peer not yet at memory is gone with the reset or the flush it causes
+        for request in port.peer.to_memory:
+            request.lost = True
         port.exact = set(COUNTERS) - {"REQUEST", "COMPLETION", "ADDRESS_ERROR", "MEMORY_ERROR", "MALFORMED",
                                       "LATE_RESPONSE"}
         self._orphan(port)

@@ -3,7 +3,7 @@
 import cocotb
 
 from mtl_bench import Bench
-from mtl_flit import VC_REQ, VC_RSP, CheckError, malformed_payload
+from mtl_flit import MALFORMED_KINDS, VC_REQ, VC_RSP, CheckError, malformed_payload
 
 
 async def make_bench(dut, variant=0, settings=None):
@@ -33,6 +33,24 @@ def shuffle_conditions(bench):
         agent.stall_rate = rng.choice((0.0, 0.01))
 
 
+# A flit with slot 0 EMPTY and messages after it is left to test_mtl_format, which judges it alone.
+RANDOM_MALFORMED = [kind for kind in MALFORMED_KINDS if kind != "empty_then_slots"]
+
+
+def inject_malformed(bench, count):
+    """Mixes flits that the receive unit must drop into random directions and VCs."""
+    rng = bench.rng
+    kinds = []
+    for _ in range(count):
+        side = rng.choice(bench.link.sides)
+        vc = rng.choice((VC_REQ, VC_RSP))
+        payload, messages, kind = malformed_payload(rng, vc, bench.num_tags, kinds=RANDOM_MALFORMED)
+        bench.model.injected[payload] = messages
+        bench.link.inject(side, vc, payload, bench.cycle)
+        kinds.append(kind)
+    bench.log.info("cycle %d: malformed flits injected: %s", bench.cycle, " ".join(kinds))
+
+
 def check_moved(bench, minimum):
     for port in bench.ports:
         state = bench.model.port(port.name)
@@ -48,6 +66,7 @@ async def random_clean(dut):
         port.memory.side_rate = 0.02
     for _ in range(3):
         shuffle_conditions(bench)
+        inject_malformed(bench, bench.rng.randint(2, 6))
         await bench.cycles(600)
     await bench.drain()
     bench.final_checks()
@@ -79,12 +98,7 @@ async def random_flush_and_malformed(dut):
     rng = bench.rng
     for episode in range(4):
         shuffle_conditions(bench)
-        for _ in range(rng.randint(2, 6)):
-            side = rng.choice(bench.link.sides)
-            vc = rng.choice((VC_REQ, VC_RSP))
-            payload, count, _ = malformed_payload(rng, vc, bench.num_tags)
-            bench.model.injected[payload] = count
-            bench.link.inject(side, vc, payload, bench.cycle)
+        inject_malformed(bench, rng.randint(2, 6))
         await bench.cycles(rng.randint(200, 500))
         first = rng.choice(bench.link.sides)
         bench.link.flush(first, bench.cycle, rng.randint(0, 6), rng.randint(2, 30))
