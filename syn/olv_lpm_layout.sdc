@@ -6,17 +6,32 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # port groups
 set reset [get_ports rst_n]
 
-set link_inputs [get_ports {s_tx_valid s_tx_data* m_rx_ready ll_quiesce_ack ll_retrain_req}]
+set link_inputs [get_ports {s_tx_valid s_tx_data* m_rx_ready ll_retrain_req}]
+set quiesce_ack [get_ports ll_quiesce_ack]
 set phy_inputs [get_ports {phy_tx_pstate[*] phy_rx_data* phy_rx_ctrl* phy_rx_lock* phy_rx_eidle* phy_rx_pstate[*]}]
 set apb_inputs [get_ports {s_apb_psel s_apb_penable s_apb_pwrite s_apb_paddr* s_apb_pwdata*}]
 
-set link_outputs [get_ports {s_tx_ready m_rx_valid m_rx_data* ll_quiesce_req ll_link_up ll_rx_drop irq}]
+set flit_outputs [get_ports {m_rx_data*}]
+set link_outputs [get_ports {s_tx_ready m_rx_valid ll_quiesce_req ll_link_up ll_rx_drop}]
+set irq [get_ports irq]
 set phy_outputs [get_ports {phy_tx_data* phy_tx_ctrl* phy_tx_eidle* phy_tx_pstate_req* phy_rx_pstate_req*}]
 set apb_outputs [get_ports {s_apb_prdata* s_apb_pready s_apb_pslverr}]
 
 # A fifth of the period outside the block on the slow path, as in synthesis,
 # so the flit path from s_tx_data to phy_tx_data keeps three fifths.
 set port_max [expr {$clock_period * 0.2}]
+
+# Budgets at the Olivares-RPL boundary, shared with its layout constraints
+# (both interface specifications, section Integration). m_rx_data leaves the
+# flit register through an inverter and must arrive by 600 ps. The other
+# outputs to the layer must arrive by 1,100 ps. Some of them are gated with
+# rst_n, and s_tx_ready is formed from phy_tx_pstate, so they follow inputs
+# that arrive a fifth of the period after the clock. The layer forms
+# ll_quiesce_ack combinationally from a transaction-layer input, and it
+# arrives by 1,500 ps.
+set flit_output_max [expr {$clock_period - 600}]
+set link_output_max [expr {$clock_period - 1100}]
+set quiesce_ack_max 1500
 
 # Fastest outside path: a launching flop next to the port on the input side,
 # and a capturing flop with 20 ps of hold on the output side.
@@ -31,20 +46,30 @@ set output_min -20
 # the reference, since none of them is behind a clock gate.
 set clock_reference [lindex [get_pins u_regs/*/CLK] 0]
 
-foreach group [list $reset $link_inputs $phy_inputs $apb_inputs] {
-  set_input_delay -clock clk -reference_pin $clock_reference -max $port_max $group
+foreach {group max} [list \
+  $reset $port_max \
+  $link_inputs $port_max \
+  $quiesce_ack $quiesce_ack_max \
+  $phy_inputs $port_max \
+  $apb_inputs $port_max] {
+  set_input_delay -clock clk -reference_pin $clock_reference -max $max $group
   set_input_delay -clock clk -reference_pin $clock_reference -min $input_min $group
 }
 
-foreach group [list $link_outputs $phy_outputs $apb_outputs] {
-  set_output_delay -clock clk -reference_pin $clock_reference -max $port_max $group
+foreach {group max} [list \
+  $flit_outputs $flit_output_max \
+  $link_outputs $link_output_max \
+  $irq $port_max \
+  $phy_outputs $port_max \
+  $apb_outputs $port_max] {
+  set_output_delay -clock clk -reference_pin $clock_reference -max $max $group
   set_output_delay -clock clk -reference_pin $clock_reference -min $output_min $group
 }
 
-foreach group [list $reset $link_inputs $phy_inputs $apb_inputs] {
+foreach group [list $reset $link_inputs $quiesce_ack $phy_inputs $apb_inputs] {
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $group
 }
-foreach group [list $link_outputs $phy_outputs $apb_outputs] {
+foreach group [list $flit_outputs $link_outputs $irq $phy_outputs $apb_outputs] {
   set_load 2.0 $group
 }
 

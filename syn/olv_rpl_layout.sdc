@@ -8,9 +8,10 @@ set reset [get_ports rst_n]
 
 set tl_inputs [get_ports {s_tx_valid s_tx_vc[*] s_tx_data[*]}]
 set tl_registered_inputs [get_ports {m_rx_ready[*]}]
-set tl_outputs [get_ports {s_tx_ready tx_credit[*] m_rx_valid m_rx_vc[*] m_rx_data[*] tl_up tl_flushed}]
+set tl_outputs [get_ports {s_tx_ready tx_credit[*] tx_credit_two[*] m_rx_valid m_rx_vc[*] m_rx_data[*] tl_up tl_flushed}]
 
-set lpm_inputs [get_ports {m_flit_ready s_flit_valid s_flit_data[*] ll_quiesce_req ll_link_up ll_rx_drop}]
+set lpm_data_inputs [get_ports {s_flit_data[*]}]
+set lpm_inputs [get_ports {m_flit_ready s_flit_valid ll_quiesce_req ll_link_up ll_rx_drop}]
 set lpm_outputs [get_ports {m_flit_valid m_flit_data[*] s_flit_ready ll_retrain_req}]
 set quiesce_ack [get_ports ll_quiesce_ack]
 
@@ -24,25 +25,30 @@ set apb_outputs [get_ports {s_apb_prdata[*] s_apb_pready s_apb_pslverr irq}]
 # outside the block, as in synthesis.
 set outside_max [expr {$clock_period * 0.2}]
 
-# Olivares-LPM drives s_flit_data from its flit register through one
-# inverter, and m_flit_ready, s_flit_valid and the ll_* inputs from its
-# registers through a few gates. That is about 80 ps of clock-to-Q at WC, a
-# few gates, and the route from inside its die to the shared edge, about
-# 250 ps in all, which we budget as 400 ps. The integration notes ask for
-# m_rx_ready from a register as well, so it gets the same budget.
+# Budgets at the Olivares-LPM boundary, shared with its layout constraints
+# (both interface specifications, section Integration). s_flit_data comes
+# from the LPM's flit register through an inverter and arrives by 600 ps.
+# The LPM's other outputs to us arrive by 1,100 ps, because it gates some
+# of them with its reset input and forms s_tx_ready from a PHY input, both
+# of which arrive a fifth of the period after the clock.
+set lpm_data_input_max 600
+set lpm_input_max 1100
+
+# The integration notes ask for m_rx_ready from a register. That is about
+# 80 ps of clock-to-Q at WC, a few gates and the route to our edge, which we
+# budget as 400 ps.
 set registered_input_max 400
 
-# Olivares-LPM closes its own timing with every input arriving a fifth of
+# Olivares-LPM closes its own timing with these inputs arriving a fifth of
 # the period after the clock, so m_flit_*, s_flit_ready and ll_retrain_req,
 # which leave our registers, must reach the edge by then.
 set lpm_output_max [expr {$clock_period - $outside_max}]
 
 # ll_quiesce_ack is combinational from s_tx_valid and ll_quiesce_req, so it
 # can't reach the edge a fifth into the cycle when s_tx_valid arrives then.
-# The LPM's layout met setup with 953 ps to spare at WC with this input at
-# 625 ps, so its path from the pin to a flop takes at most 1,547 ps. We
-# leave it 1,600 ps.
-set quiesce_ack_max 1600
+# It must reach the edge by 1,500 ps, which leaves Olivares-LPM 1,625 ps for
+# its path from the pin to a flop.
+set quiesce_ack_max 1625
 
 # Minimum delays
 #
@@ -65,7 +71,8 @@ foreach {group max} [list \
   $tl_inputs $outside_max \
   $apb_inputs $outside_max \
   $tl_registered_inputs $registered_input_max \
-  $lpm_inputs $registered_input_max] {
+  $lpm_data_inputs $lpm_data_input_max \
+  $lpm_inputs $lpm_input_max] {
   set_input_delay -clock clk -reference_pin $clock_reference -max $max $group
   set_input_delay -clock clk -reference_pin $clock_reference -min $input_min $group
 }
