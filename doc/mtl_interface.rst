@@ -483,8 +483,10 @@ The receive unit drops a message, counts it in ``CNT_MALFORMED`` and sets
 ``IRQ_STATUS.MALFORMED`` when any of these holds:
 
 * its type is unknown, or is a request on VC 1 or a response on VC 0,
-* slot 0 of the flit is EMPTY (the flit counts as one malformed message),
-* an earlier slot of its flit is EMPTY,
+* slot 0 of the flit is EMPTY (the EMPTY slot 0 counts as one malformed
+  message),
+* an earlier slot of its flit is EMPTY (each such message counts as one
+  more, so a flit of EMPTY, READ, READ counts three),
 * its lanes overlap the lanes of an earlier message of its flit,
 * a WRITE_MASKED is not in slot 0 (a WRITE_MASKED in slot 0 owns the
   whole flit on either VC, so its slots 1 to 3 are never read as messages),

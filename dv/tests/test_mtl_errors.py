@@ -390,7 +390,8 @@ async def malformed_messages(dut):
         ([unknown[0]], 1),
         ([unknown[1], unknown[2]], 2),
         ([message(T_READ_DATA, 1, first=0, count=1)], 1),
-        ([0, unknown[3], message(T_READ, 2, block=5)], 1),
+        # the EMPTY slot 0 and each message after it count one each
+        ([0, unknown[3], message(T_READ, 2, block=5)], 3),
         ([unknown[4], message(T_WRITE_MASKED, 4, block=9, first=0, count=4)], 2),
         ([message(T_READ, 5, block=3, first=2, count=3)], 1),
         ([message(T_WRITE, 6, block=3, first=3, count=2)], 1),
