@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Summary of an Olivares-RPL synthesis run from gatesyn's reports."""
+"""Summary of a run of tools/synth_rpl.tcl from gatesyn's reports."""
 
 import re
 import sys
@@ -9,31 +9,21 @@ from pathlib import Path
 FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF)")
 MACRO = re.compile(r"^fake(ram|regfile)")
 
-UNITS = {
-    "olv_rpl": [
-        "olv_rpl_regs",
-        "olv_rpl_link",
-        "olv_rpl_tx",
-        "olv_rpl_replay",
-        "olv_rpl_rx",
-        "olv_rpl_seq",
-        "olv_rpl_rxbuf",
-        "olv_rpl_crc",
-        "olv_rpl_ram_1p",
-        "olv_rpl_ram_1r1w",
-    ],
-    "olv_rpl_tx": ["olv_rpl_crc"],
-    "olv_rpl_rx_path": ["olv_rpl_rx", "olv_rpl_seq", "olv_rpl_rxbuf", "olv_rpl_crc", "olv_rpl_ram_1r1w"],
+BLOCK_NAMES = [("olv_rpl", "Olivares-RPL"), ("olv_mtl", "Olivares-MTL"), ("olv_port", "Stacked port")]
+
+# budgets of the architecture by top: cells without macros, flops
+BUDGETS = {
+    "olv_rpl": (110000, 5000, "110,000 and 5,000"),
+    "olv_mtl": (45000, 16000, "45,000 and 16,000"),
 }
 
-# tops whose RAM wrappers must come out as macros
-MACRO_TOPS = {"olv_rpl", "olv_rpl_rx_path"}
-
-# budget of the whole block, RAM macros aside
-CELL_BUDGET = 110000
-FLOP_BUDGET = 5000
-
 PATH_COUNT = 10
+
+# lines of a full path report other than the cells on the path
+PATH_LINE = re.compile(
+    r"^(\s+delay\s+time\s+fanout|\s+[-\d.]+\s+[-\d.]+\s+input delay and latency$"
+    r"|\s+[-\d.]+\s+(arrival at \S+ \(\S+\)|required|slack \((met|violated)\))$)"
+)
 
 
 class ReportError(Exception):
@@ -100,12 +90,151 @@ def unit_of(module, units):
     return None
 
 
+def block_name(top):
+    for prefix, name in BLOCK_NAMES:
+        if top.startswith(prefix):
+            return name
+    return top
+
+
+def parse_instances(path, modules):
+    """The kept modules that each module of the netlist instantiates, by instance name."""
+    instances = {}
+    current = None
+    for line in path.read_text().splitlines():
+        header = re.match(r"^module (\S+?)\s*\(", line)
+        if header:
+            current = instances.setdefault(header.group(1).lstrip("\\"), {})
+            continue
+        cell = re.match(r"^\s+(\S+)\s+(\S+)\s*\($", line)
+        if cell and current is not None and cell.group(1).lstrip("\\") in modules:
+            current[cell.group(2).lstrip("\\")] = cell.group(1).lstrip("\\")
+    return instances
+
+
+def instance_paths(instances, top):
+    """Prefix of every kept instance in the netlist's pin names, with its module."""
+    paths = {"": top}
+
+    def visit(prefix, module):
+        for name, child in instances.get(module, {}).items():
+            path = prefix + name + "/"
+            paths[path] = child
+            visit(path, child)
+
+    visit("", top)
+    return paths
+
+
+def module_of_pin(pin, paths):
+    """The innermost kept module that holds a pin."""
+    best = ""
+    for prefix in paths:
+        if pin.startswith(prefix) and len(prefix) > len(best):
+            best = prefix
+    return paths[best]
+
+
+def parse_paths(text):
+    """Full path reports: endpoint, slack, startpoint and the time at each pin."""
+    paths = []
+    current = None
+    for line in text.splitlines():
+        endpoint = re.match(r"^Endpoint (\S+), slack (\S+)$", line)
+        if endpoint:
+            current = {"end": endpoint.group(1), "slack": float(endpoint.group(2)), "start": None, "steps": []}
+            paths.append(current)
+            continue
+        if current is None:
+            continue
+        start = re.match(r"^Startpoint (\S+),", line)
+        if start:
+            current["start"] = start.group(1)
+            continue
+        step = re.match(r"^\s+[-\d.]+\s+([-\d.]+) [\^v]\s+\d+\s+[\d.]+\s+[\d.]+\s+(\S+) .* (\S+)$", line)
+        if step:
+            current["steps"].append((float(step.group(1)), step.group(2), step.group(3)))
+        elif line.strip() and not PATH_LINE.match(line):
+            raise ReportError("unparsed line in a path report: %s" % line)
+    for path in paths:
+        if path["start"] is None or not path["steps"]:
+            raise ReportError("unparsed path to %s" % path["end"])
+    return paths
+
+
+def boundary_arrival(path, driver, nets):
+    """Time at which the path leaves the driving block on one of the class's
+    nets. A path can cross more than once (s_tx_vc out, s_tx_ready back),
+    so the net tells which crossing counts."""
+    for time, pin, net in path["steps"]:
+        if pin.startswith(driver + "/") and net in nets:
+            return time
+    raise ReportError("the path to %s does not leave %s on the nets of its class" % (path["end"], driver))
+
+
+def port_nets(netlist, top, instance):
+    """Nets of the top that the ports of one instance connect to, by port name."""
+    text = netlist.read_text()
+    body = re.search(r"^module %s\(.*?^endmodule" % re.escape(top), text, re.MULTILINE | re.DOTALL)
+    if not body:
+        raise ReportError("no module %s in %s" % (top, netlist))
+    cell = re.search(r"^\s+\S+ %s \((.*?)\);" % re.escape(instance), body.group(0), re.MULTILINE | re.DOTALL)
+    if not cell:
+        raise ReportError("no instance %s in module %s" % (instance, top))
+    nets = {}
+    for port, value in re.findall(r"\.\\?([A-Za-z_][\w$]*)(?:\[\d+\])?\s*\(([^()]*)\)", cell.group(1)):
+        names = re.findall(r"[\\A-Za-z_][^\s,{}]*", value)
+        nets.setdefault(port, set()).update(names)
+    return nets
+
+
+def crossing_classes(out_dir):
+    """Classes of tools/synth_rpl.tcl: name, driving block, reading block, port nets."""
+    classes = []
+    for line in (out_dir / "crossings" / "classes.txt").read_text().splitlines():
+        fields = re.match(r"^(\S+) (\{[^}]+\}|\S+) (\{[^}]+\}|\S+)$", line)
+        if not fields:
+            raise ReportError("unparsed line in crossings/classes.txt: %s" % line)
+        nets = fields.group(2).strip("{}").split()
+        driver = nets[0].split("/")[0]
+        reader = fields.group(3).strip("{}").split()[0].split("/")[0]
+        ports = [net.split("/", 1)[1].replace("[*]", "") for net in nets]
+        classes.append((fields.group(1), driver, reader, ports))
+    if not classes:
+        raise ReportError("no classes in crossings/classes.txt")
+    return classes
+
+
+def crossing_rows(out_dir, top, classes):
+    """For each boundary and each kind of start: worst slack, latest time at
+    the boundary and the latest time there that every path would meet."""
+    rows = []
+    connections = {}
+    for name, driver, reader, ports in classes:
+        if driver not in connections:
+            connections[driver] = port_nets(out_dir / ("%s_synth.v" % top), top, driver)
+        nets = set()
+        for port in ports:
+            if port not in connections[driver]:
+                raise ReportError("no port %s on %s in the netlist" % (port, driver))
+            nets |= connections[driver][port]
+        for launch in ("flops", "inputs"):
+            paths = parse_paths((out_dir / "crossings" / ("%s_%s.rpt" % (name, launch))).read_text())
+            if not paths:
+                rows.append((name, driver, reader, launch, 0, None, None, None))
+                continue
+            for path in paths:
+                path["boundary"] = boundary_arrival(path, driver, nets)
+            worst = min(paths, key=lambda path: path["slack"])
+            latest = max(path["boundary"] for path in paths)
+            allowed = min(path["boundary"] + path["slack"] for path in paths)
+            rows.append((name, driver, reader, launch, len(paths), worst, latest, allowed))
+    return rows
+
+
 def main():
     out_dir = Path(sys.argv[1])
     top = sys.argv[2]
-    if top not in UNITS:
-        print("no report set up for top %s" % top)
-        return 1
     try:
         return report(out_dir, top)
     except (OSError, ReportError) as error:
@@ -115,9 +244,35 @@ def main():
 
 def report(out_dir, top):
     tables = parse_cells(out_dir / "cells.rpt")
-    if top not in tables or "design hierarchy" not in tables:
-        raise ReportError("no table of %s or of the design hierarchy in cells.rpt" % top)
+    if top not in tables:
+        raise ReportError("no table of %s in cells.rpt" % top)
     counts = instance_counts(tables, top)
+    units = (out_dir / "units.txt").read_text().split()
+
+    # A design of one module has no hierarchy table, and its own table is the whole.
+    whole = tables.get("design hierarchy")
+    if whole is None:
+        if len(counts) > 1:
+            raise ReportError("no table of the design hierarchy in cells.rpt")
+        whole = tables[top]
+
+    # worst endpoints, each in the innermost kept module
+    paths = []
+    for line in (out_dir / "endpoints.rpt").read_text().splitlines():
+        if line.startswith("#") or not line.strip():
+            continue
+        endpoint = re.match(r"^Endpoint (\S+), slack (\S+), from (\S+)$", line)
+        if not endpoint:
+            raise ReportError("unparsed line in endpoints.rpt: %s" % line)
+        paths.append((endpoint.group(3), endpoint.group(1), float(endpoint.group(2))))
+    if not paths:
+        raise ReportError("no timed endpoint in endpoints.rpt")
+    netlist = out_dir / ("%s_synth.v" % top)
+    pin_paths = instance_paths(parse_instances(netlist, set(tables)), top)
+    module_slack = {}
+    for start, end, slack in paths:
+        module = module_of_pin(end, pin_paths)
+        module_slack[module] = min(slack, module_slack.get(module, slack))
 
     # units, each module once per variant, with the modules it stands in
     parents = {}
@@ -127,15 +282,14 @@ def report(out_dir, top):
     rows = []
     cells_sum = 0
     flops_sum = 0
-    units = UNITS[top]
     for module in sorted(counts):
         table = tables[module]
         number = counts[module]
         cells_sum += table["cells"] * number
         flops_sum += table["flops"] * number
         within = ",".join(sorted(parents.get(module, ["-"])))
-        rows.append((module, within, number, table["cells"] * number, table["flops"] * number))
-    whole = tables["design hierarchy"]
+        slack = "%.1f" % module_slack[module] if module in module_slack else "-"
+        rows.append((module, within, number, table["cells"] * number, table["flops"] * number, slack))
     if (cells_sum, flops_sum) != (whole["cells"], whole["flops"]):
         raise ReportError(
             "module tables give %d cells and %d flops, the design hierarchy %d and %d"
@@ -147,7 +301,7 @@ def report(out_dir, top):
         raise ReportError("units not kept as modules: %s" % ", ".join(missing))
 
     macros = whole["macros"]
-    if top in MACRO_TOPS and not macros:
+    if any(unit.startswith("olv_rpl_ram") for unit in units) and not macros:
         raise ReportError("no RAM macro in the netlist")
     macro_count = sum(macros.values())
 
@@ -161,37 +315,36 @@ def report(out_dir, top):
     time_line = re.search(r"^synthesis time: (\d+) s$", log, re.MULTILINE)
     if not time_line:
         raise ReportError("no synthesis time in synth.log")
+    worst_path = parse_paths((out_dir / "timing.rpt").read_text())
+    if not worst_path:
+        raise ReportError("no path in timing.rpt")
+    worst_path = worst_path[0]
 
-    # worst endpoints
-    paths = []
-    for line in (out_dir / "endpoints.rpt").read_text().splitlines():
-        if line.startswith("#") or not line.strip():
-            continue
-        endpoint = re.match(r"^Endpoint (\S+), slack (\S+), from (\S+)$", line)
-        if not endpoint:
-            raise ReportError("unparsed line in endpoints.rpt: %s" % line)
-        paths.append((endpoint.group(3), endpoint.group(1), float(endpoint.group(2))))
-    if not paths:
-        raise ReportError("no timed endpoint in endpoints.rpt")
-
-    lines = ["Olivares-RPL synthesis, top %s" % top, "", "units"]
-    lines.append("%-24s %-16s %9s %8s %8s" % ("module", "within", "instances", "cells", "flops"))
-    for module, within, number, cells, flops in rows:
-        lines.append("%-24s %-16s %9d %8d %8d" % (module, within, number, cells, flops))
+    lines = ["%s synthesis, top %s" % (block_name(top), top), "", "units"]
+    lines.append("%-24s %-16s %9s %8s %8s %9s" % ("module", "within", "instances", "cells", "flops", "slack"))
+    for module, within, number, cells, flops, module_worst in rows:
+        lines.append("%-24s %-16s %9d %8d %8d %9s" % (module, within, number, cells, flops, module_worst))
     logic_cells = whole["cells"] - macro_count
     lines.append("%-24s %-16s %9s %8d %8d" % ("total", "", "", whole["cells"], whole["flops"]))
-    lines.append("%-24s %-16s %9s %8d %8d" % ("total without macros", "", "", logic_cells, whole["flops"]))
+    if macro_count:
+        lines.append("%-24s %-16s %9s %8d %8d" % ("total without macros", "", "", logic_cells, whole["flops"]))
+    lines.append(
+        "The slack of a module is that of its worst endpoint among the %d worst of the design "
+        "(- where none is among them)." % len(paths)
+    )
 
-    lines += ["", "macros"]
-    if macros:
+    if macro_count or any(unit.startswith("olv_rpl_ram") for unit in units):
+        lines += ["", "macros"]
         for name in sorted(macros):
             lines.append("%-24s %8d" % (name, macros[name]))
-    else:
-        lines.append("none")
-    lines.append("%-24s %8d" % ("total", macro_count))
+        lines.append("%-24s %8d" % ("total", macro_count))
 
     lines += ["", "slack"]
     lines.append("worst setup slack %.1f ps" % slack)
+    lines.append(
+        "worst path: %s to %s, arrival %.1f ps, %d cells"
+        % (worst_path["start"], worst_path["end"], worst_path["steps"][-1][0], len(worst_path["steps"]))
+    )
     if estimate:
         lines.append("layout estimate of the synthesis tool: %s" % estimate.group(1))
     lines.append("synthesis time %s s" % time_line.group(1))
@@ -201,13 +354,44 @@ def report(out_dir, top):
     for start, end, path_slack in paths[:PATH_COUNT]:
         lines.append("%9.1f  %-32s %s" % (path_slack, start, end))
 
+    if top == "olv_port":
+        lines += ["", "paths between the blocks"]
+        lines.append(
+            "Times in ps from the launching clock edge, at the slow corner, on the paths to the 200 worst "
+            "endpoints of each class, apart for paths that start at a flop or RAM macro of the port and "
+            "at one of its inputs. Boundary: the latest time at which a signal leaves the driving block. "
+            "Allowed: the latest time at the boundary at which every path would still meet the clock."
+        )
+        lines.append(
+            "%-17s %-4s %-4s %-6s %5s %7s %8s %7s  %s"
+            % ("class", "from", "to", "start", "paths", "slack", "boundary", "allowed", "worst path")
+        )
+        classes = crossing_classes(out_dir)
+        has_paths = set()
+        for name, driver, reader, launch, number, worst, latest, allowed in crossing_rows(out_dir, top, classes):
+            if worst is None:
+                lines.append("%-17s %-4s %-4s %-6s %5d %7s %8s %7s" % (name, driver[2:], reader[2:], launch, 0, "-", "-", "-"))
+                continue
+            has_paths.add(name)
+            lines.append(
+                "%-17s %-4s %-4s %-6s %5d %7.1f %8.1f %7.1f  %s to %s"
+                % (name, driver[2:], reader[2:], launch, number, worst["slack"], latest, allowed, worst["start"], worst["end"])
+            )
+        missing = [name for name, driver, reader, ports in classes if name not in has_paths]
+        if missing:
+            raise ReportError("no timed path between the blocks for %s" % ", ".join(missing))
+        lines.append("ports of each class")
+        for name, driver, reader, ports in classes:
+            lines.append("%-17s %s" % (name, ", ".join(ports)))
+
     # the architecture's budget, reported and never adjusted
-    if top == "olv_rpl":
-        met = logic_cells < CELL_BUDGET and whole["flops"] < FLOP_BUDGET
+    if top in BUDGETS:
+        cell_budget, flop_budget, words = BUDGETS[top]
+        met = logic_cells < cell_budget and whole["flops"] < flop_budget
         lines += ["", "budget"]
         lines.append(
-            "%d cells and %d flops without macros, target under 110,000 and 5,000: %s"
-            % (logic_cells, whole["flops"], "met" if met else "MISSED")
+            "%d cells and %d flops%s, target under %s: %s"
+            % (logic_cells, whole["flops"], " without macros" if macro_count else "", words, "met" if met else "MISSED")
         )
 
     text = "\n".join(lines) + "\n"

@@ -25,3 +25,7 @@ include tools/pnr.mk
 
 # Olivares-RPL synthesis
 include tools/synth_rpl.mk
+
+# Olivares-MTL and the stacked port, by the same script and summary
+SYNTH_MTL = $(SYNTH_RPL)
+SYNTH_MTL_REPORT = $(SYNTH_RPL_REPORT)
