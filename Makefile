@@ -127,6 +127,38 @@ synth-rpl synth-rpl-tx synth-rpl-rx: synth-%:
 		> $(BUILD)/synth_$(subst -,_,$*)/synth.log 2>&1 || (tail -20 $(BUILD)/synth_$(subst -,_,$*)/synth.log; exit 1)
 	$(SYNTH_RPL_REPORT) $(BUILD)/synth_$(subst -,_,$*) $(SYNTH_RPL_TOP_$(subst -,_,$*))
 
+# synth-mtl: the Olivares-MTL default build for ASAP7 at 3,125 ps, slow
+# corner, each unit kept as a module; synth-mtl-req and the like take one
+# unit alone
+MTL_UNITS = regs req tx rx hazard cpl
+SYNTH_MTL_TOP_mtl = olv_mtl
+$(foreach unit,$(MTL_UNITS),$(eval SYNTH_MTL_TOP_mtl_$(unit) = olv_mtl_$(unit)))
+
+.PHONY: synth-mtl $(addprefix synth-mtl-,$(MTL_UNITS))
+
+synth-mtl $(addprefix synth-mtl-,$(MTL_UNITS)): synth-%:
+	rm -rf $(BUILD)/synth_$(subst -,_,$*)
+	mkdir -p $(BUILD)/synth_$(subst -,_,$*)
+	$(SYNTH_MTL) "$(FILE_LIST_mtl)" syn/olv_mtl.sdc $(BUILD)/synth_$(subst -,_,$*) $(SYNTH_THREADS) \
+		$(SYNTH_MTL_TOP_$(subst -,_,$*)) $(SYNTH_LIBS) \
+		> $(BUILD)/synth_$(subst -,_,$*)/synth.log 2>&1 || (tail -20 $(BUILD)/synth_$(subst -,_,$*)/synth.log; exit 1)
+	$(SYNTH_MTL_REPORT) $(BUILD)/synth_$(subst -,_,$*) $(SYNTH_MTL_TOP_$(subst -,_,$*))
+
+# synth-port: one port, Olivares-MTL over Olivares-RPL over Olivares-LPM
+# joined by name in syn/olv_port.v, with the RPL's RAMs as macros. Besides
+# the units, the summary gives the paths that cross between the blocks.
+SYNTH_PORT_DIR = $(BUILD)/synth_port
+
+.PHONY: synth-port
+
+synth-port:
+	rm -rf $(SYNTH_PORT_DIR)
+	mkdir -p $(SYNTH_PORT_DIR)
+	$(SYNTH_MTL) "$(FILE_LIST_mtl) $(FILE_LIST_rpl) $(FILE_LIST_default)" syn/olv_port.sdc $(SYNTH_PORT_DIR) \
+		$(SYNTH_THREADS) olv_port $(SYNTH_LIBS) $(SYNTH_RPL_MACRO_LIBS) \
+		> $(SYNTH_PORT_DIR)/synth.log 2>&1 || (tail -20 $(SYNTH_PORT_DIR)/synth.log; exit 1)
+	$(SYNTH_MTL_REPORT) $(SYNTH_PORT_DIR) olv_port
+
 # pnr: the Olivares-LPM default build through synthesis and layout at both
 # corners, then the sign-off summary, equivalence of the routed netlist with
 # the RTL, one pair test on the synthesized netlist, and the reset check from
