@@ -91,9 +91,12 @@ module olv_rpl_checker #(
   flit_ready_after_reset :
   assert property (cycles_up != 2'd0 |-> s_flit_ready);
 
+  // The disable reads reset_seen after the first edge in reset has set it,
+  // while the outputs are sampled before that edge has reset the flops, so
+  // the antecedent takes reset_seen as sampled.
   control_outputs_known :
-  assert property (disable iff (!reset_seen) !$isunknown({s_tx_ready, tx_credit, m_rx_valid, tl_up,
-      tl_flushed, m_flit_valid, s_flit_ready, ll_quiesce_ack, ll_retrain_req, irq}));
+  assert property (disable iff (!reset_seen) reset_seen |-> !$isunknown({s_tx_ready, tx_credit,
+      m_rx_valid, tl_up, tl_flushed, m_flit_valid, s_flit_ready, ll_quiesce_ack, ll_retrain_req, irq}));
 
   // transmit from the transaction layer; the first two rules bind the testbench
   tx_valid_held :
