@@ -1382,6 +1382,47 @@ Where requests meet
    * - ``ENABLE`` cleared
      - DISABLED at once, whatever else happens in that cycle
 
+Integration
+-----------
+
+An Olivares-RPL sits on top of the port and is joined to it by wires alone.
+Each block is laid out with its port delays counted from the clock at its
+own flops, so the top level must balance the clocks of the two blocks, and
+the cycle of every path between them is split at the boundary as below. A
+time is when the signal must be valid at the boundary after the clock edge
+at the launching flop, at the slow corner. The driving block must meet it,
+and the reading block has the rest of the 3,125 ps period to its flops. Both
+blocks' layout constraints use these values, and the Olivares-RPL interface
+specification gives the same ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Olivares-LPM port
+     - Direction
+     - Valid by
+   * - ``m_rx_data``
+     - out
+     - 600 ps
+   * - ``m_rx_valid``, ``s_tx_ready``, ``ll_quiesce_req``, ``ll_link_up``,
+       ``ll_rx_drop``
+     - out
+     - 1,100 ps
+   * - ``s_tx_valid``, ``s_tx_data``, ``m_rx_ready``, ``ll_retrain_req``
+     - in
+     - 625 ps
+   * - ``ll_quiesce_ack``
+     - in
+     - 1,500 ps
+
+``m_rx_data`` leaves the flit register through an inverter.
+``m_rx_valid`` and ``ll_rx_drop`` are gated with ``rst_n`` and
+``s_tx_ready`` is formed from ``phy_tx_pstate``, inputs that arrive a fifth
+of the period after the clock, so these outputs, and with them the other
+control outputs to the layer, are due later. The layer forms
+``ll_quiesce_ack`` from its transaction layer's ``s_tx_valid`` in the same
+cycle, so it arrives later than the layer's registered outputs.
+
 Builds
 ------
 

@@ -75,6 +75,11 @@ VC, VC *v* at bit *v*.
      - out
      - ``NUM_VC``
      - The VC has a credit, so a payload presented for it can be taken.
+   * - ``tx_credit_two``
+     - out
+     - ``NUM_VC``
+     - The VC has at least two credits, so a payload taken now leaves one
+       for the next cycle (see Credits).
 
 .. list-table:: Transaction layer, receive
    :header-rows: 1
@@ -477,6 +482,30 @@ When no VC has changed, every header takes the next of all VCs. Every VC's
 count therefore goes out at least once in every 2 × ``NUM_VC`` headers, so a
 lost return is repaired by the traffic itself while headers flow, even when
 another VC's returns keep changing.
+
+The layer shows two levels per VC to the transaction layer. ``tx_credit`` is
+high while used minus freed is below the peer's region size, and
+``tx_credit_two`` while it is at least two below. Both come from registers
+and show the counts at the start of the cycle: a payload taken in a cycle
+counts from the next cycle, and a return carried by a flit that the LPM
+presents in cycle *t* counts from cycle *t* + 2. In the cycle a VC's last
+credit is used, ``tx_credit`` therefore still reads high, and the
+transaction layer can't tell from it whether it may send the VC's next
+payload in the following cycle. ``tx_credit_two`` tells it: when it is high
+in a cycle in which a payload of the VC is taken, ``tx_credit`` of that VC
+is high in the next cycle, unless a flush takes the layer out of RUNNING.
+For example, with a peer region of 4 slots, nothing returned and a payload
+of the VC taken in each of cycles 1 to 4, ``tx_credit_two`` is high in
+cycles 1 to 3 and low in cycle 4, where the last credit is used, and
+``tx_credit`` falls in cycle 5. A VC whose peer region holds one slot never
+has ``tx_credit_two``.
+
+Both levels are low whenever the layer is not RUNNING, in reset and in the
+cycle after it. A flush clears the counts, so both fall in the cycle after
+the flush's cause, together with ``tl_up``. In the cycle ``tl_up`` rises,
+nothing is in flight: ``tx_credit`` is high for every VC whose peer region
+is not empty, and ``tx_credit_two`` for every VC whose peer region holds two
+slots or more.
 
 Credit refresh
 ~~~~~~~~~~~~~~
@@ -975,6 +1004,59 @@ in the cycle it is presented, and the receiving consumer is ready.
    * - INIT: both ends ``ENABLE``\ d, ``ll_link_up`` high and nothing lost,
        to ``tl_up`` at both ends
      - ``INIT_INTERVAL`` + 2\ *L* + 8 cycles
+
+Integration
+-----------
+
+The layer is joined to its Olivares-LPM by wires alone. Each block is laid
+out with its port delays counted from the clock at its own flops, so the
+top level must balance the clocks of the two blocks, and the cycle of every
+path between them is split at the boundary as below. A time is when the
+signal must be valid at the boundary after the clock edge at the launching
+flop, at the slow corner. The driving block must meet it, and the reading
+block has the rest of the 3,125 ps period to its flops. Both blocks' layout
+constraints use these values, and the Olivares-LPM interface specification
+gives the same ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Olivares-LPM port
+     - Olivares-RPL port
+     - Driven by
+     - Valid by
+   * - ``m_rx_data``
+     - ``s_flit_data``
+     - Olivares-LPM
+     - 600 ps
+   * - ``m_rx_valid``, ``s_tx_ready``
+     - ``s_flit_valid``, ``m_flit_ready``
+     - Olivares-LPM
+     - 1,100 ps
+   * - ``ll_quiesce_req``, ``ll_link_up``, ``ll_rx_drop``
+     - the same
+     - Olivares-LPM
+     - 1,100 ps
+   * - ``s_tx_valid``, ``s_tx_data``, ``m_rx_ready``
+     - ``m_flit_valid``, ``m_flit_data``, ``s_flit_ready``
+     - Olivares-RPL
+     - 625 ps
+   * - ``ll_retrain_req``
+     - the same
+     - Olivares-RPL
+     - 625 ps
+   * - ``ll_quiesce_ack``
+     - the same
+     - Olivares-RPL
+     - 1,500 ps
+
+The LPM drives ``m_rx_data`` from its flit register through an inverter.
+It gates ``m_rx_valid`` and ``ll_rx_drop`` with ``rst_n`` and forms
+``s_tx_ready`` from ``phy_tx_pstate``, inputs that reach it a fifth of the
+period after the clock, so these outputs, and with them its other control
+outputs to the layer, are due later. The layer drives its outputs to the
+LPM from registers, except ``ll_quiesce_ack``, which it forms from
+``s_tx_valid`` and ``ll_quiesce_req`` in the same cycle (see Quiesce).
 
 Model-checked cases
 -------------------
