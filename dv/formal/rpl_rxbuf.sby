@@ -14,13 +14,13 @@ cover_vc4
 
 [options]
 order_vc1: mode prove
-order_vc1: depth 10
+order_vc1: depth 4
 order_vc2: mode prove
-order_vc2: depth 10
+order_vc2: depth 4
 order_vc3: mode prove
-order_vc3: depth 10
+order_vc3: depth 4
 order_vc4: mode prove
-order_vc4: depth 10
+order_vc4: depth 4
 bound_vc1: mode prove
 bound_vc1: depth 4
 bound_vc2: mode prove
