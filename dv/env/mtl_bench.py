@@ -138,6 +138,7 @@ class Port:
         self.mem_shown = None
         self.mem_presented = None
         self.mem_valid_since = None
+        self.streams = dict.fromkeys(("s_req", "m_rsp", "m_mem_req", "s_mem_rsp"), 0)
         self.flits = {VC_REQ: 0, VC_RSP: 0}
         self.data_flits = {VC_REQ: 0, VC_RSP: 0}
         self.idle_seen_after_reset = True
@@ -354,6 +355,7 @@ class Bench(BenchBase):
         if port.req_valid.value and read(h["s_req_ready"]):
             request = port.agent.accepted(cycle)
             model.accept(name, request, cycle, port.tl_up.value)
+            port.streams["s_req"] += 1
             self.progress()
             if self.trace:
                 self.log.info("trace %d %s accepts %r", cycle, name, request)
@@ -421,6 +423,7 @@ class Bench(BenchBase):
                 access = port.memory.take(cycle, tag, op, block, lines, mask, data, amo_op, amo_size)
                 access.presented = port.mem_valid_since
                 model.mem_issue(name, access, cycle, port.memory)
+                port.streams["m_mem_req"] += 1
                 if self.trace:
                     self.log.info("trace %d memory %s takes %r for %r", cycle, name, access, access.request)
                 port.mem_shown = None
@@ -433,6 +436,7 @@ class Bench(BenchBase):
         if port.mem_presented is not None and read(h["s_mem_rsp_ready"]):
             access = port.memory.retire(cycle)
             model.mem_retire(name, access, cycle)
+            port.streams["s_mem_rsp"] += 1
             if self.trace:
                 self.log.info("trace %d memory %s answer taken: %r%s%s", cycle, name, access,
                               " error" * access.error, " orphan" * access.orphan)
@@ -455,6 +459,7 @@ class Bench(BenchBase):
                           % (name, port.shown[0], STATUS_NAME[port.shown[1]], ident, STATUS_NAME[status]))
             if port.rsp_ready.value:
                 model.rsp_taken(name, ident, cycle)
+                port.streams["m_rsp"] += 1
                 port.shown = None
                 self.progress()
         elif port.shown is not None:

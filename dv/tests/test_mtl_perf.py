@@ -7,6 +7,7 @@ from mtl_flit import BAD_REQUEST, OK, VC_REQ, CheckError
 
 ONE_WAY_TARGET = 0.97
 BOTH_WAYS_TARGET = 0.75
+WINDOW = 800
 
 
 async def fast_bench(dut, variant):
@@ -46,18 +47,30 @@ def stream(bench, port, kind, blocks=64):
     port.agent.set_rate(1.0)
 
 
-async def measure(bench, warm_up=150, window=800):
+async def measure(bench, warm_up=150, window=WINDOW):
+    """Share of data flits sent by each port, and the messages a cycle on the four streams, in a window."""
     await bench.cycles(warm_up)
-    start = {port.name: (sum(port.flits.values()), sum(port.data_flits.values())) for port in bench.ports}
+    start = {port.name: (sum(port.flits.values()), sum(port.data_flits.values()), dict(port.streams))
+             for port in bench.ports}
     await bench.cycles(window)
     shares = {}
     for port in bench.ports:
         flits = sum(port.flits.values()) - start[port.name][0]
         data = sum(port.data_flits.values()) - start[port.name][1]
-        shares[port.name] = (data / flits if flits else 0.0, flits / window)
-        bench.log.info("port %s sends %d flits in %d cycles, %d with data: %.1f %% data, %.2f flits a cycle",
-                       port.name, flits, window, data, 100.0 * shares[port.name][0], shares[port.name][1])
+        rates = {stream: (count - start[port.name][2][stream]) / window for stream, count in port.streams.items()}
+        shares[port.name] = (data / flits if flits else 0.0, flits / window, rates)
+        bench.log.info("MEASURE port %s sends %d flits in %d cycles, %d with data: %.1f %% data, %.2f flits a cycle; "
+                       "messages a cycle: %s", port.name, flits, window, data, 100.0 * shares[port.name][0],
+                       shares[port.name][1], " ".join("%s %.3f" % item for item in rates.items()))
     return shares
+
+
+def check_streams(shares, streams):
+    """Each named (port, stream) must carry a message in every cycle of the window but the two at its ends."""
+    for name, stream in streams:
+        rate = shares[name][2][stream]
+        if rate < (WINDOW - 2) / WINDOW:
+            raise CheckError("port %s: %s carries %.3f messages a cycle, target one a cycle" % (name, stream, rate))
 
 
 async def finish(bench):
@@ -74,6 +87,7 @@ async def one_way_writes(dut):
     stream(bench, bench.a, "write")
     shares = await measure(bench)
     await finish(bench)
+    check_streams(shares, (("A", "s_req"), ("A", "m_rsp"), ("B", "m_mem_req"), ("B", "s_mem_rsp")))
     if shares["A"][0] < ONE_WAY_TARGET:
         raise CheckError("one-way writes: %.1f %% of A's flits carry data, target %.0f %%"
                          % (100 * shares["A"][0], 100 * ONE_WAY_TARGET))
@@ -86,6 +100,7 @@ async def one_way_reads(dut):
     stream(bench, bench.a, "read")
     shares = await measure(bench)
     await finish(bench)
+    check_streams(shares, (("A", "s_req"), ("A", "m_rsp"), ("B", "m_mem_req"), ("B", "s_mem_rsp")))
     if shares["B"][0] < ONE_WAY_TARGET:
         raise CheckError("one-way reads: %.1f %% of B's flits carry data, target %.0f %%"
                          % (100 * shares["B"][0], 100 * ONE_WAY_TARGET))
@@ -99,7 +114,7 @@ async def both_ways_reads(dut):
         stream(bench, port, "read")
     shares = await measure(bench)
     await finish(bench)
-    for name, (share, _) in shares.items():
+    for name, (share, _, _) in shares.items():
         if share < BOTH_WAYS_TARGET:
             raise CheckError("both ways reading: %.1f %% of %s's flits carry data, target %.0f %%"
                              % (100 * share, name, 100 * BOTH_WAYS_TARGET))
@@ -113,7 +128,7 @@ async def both_ways_writes(dut):
         stream(bench, port, "write")
     shares = await measure(bench)
     await finish(bench)
-    for name, (share, _) in shares.items():
+    for name, (share, _, _) in shares.items():
         if share < BOTH_WAYS_TARGET:
             raise CheckError("both ways writing: %.1f %% of %s's flits carry data, target %.0f %%"
                              % (100 * share, name, 100 * BOTH_WAYS_TARGET))
