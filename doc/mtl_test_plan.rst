@@ -6,8 +6,9 @@ through a Python model of the replay layer's transaction-layer ports. Each
 port has its own local agents and its own memory model, and one reference
 model follows every request from ``s_req`` to ``m_rsp``. The model is
 written from the interface specification and the top's ports only, so what
-it expects never comes from the design. Unit benches of the units and the
-bound checkers of each unit are described with the units.
+it expects never comes from the design. The units' own benches and bound
+checkers are not described here. The checkers of the block are compiled
+into every pair run, so an assertion that fires fails the run.
 
 Pair bench
 ----------
