@@ -221,28 +221,42 @@ payload presented for a VC without credit, or for a VC number of
 ``NUM_VC`` or more, waits.
 
 On the receive side a payload transfers in a cycle where ``m_rx_valid`` and
-``m_rx_ready`` of VC ``m_rx_vc`` are both high. Each VC's ``m_rx_ready`` must
-not depend on ``m_rx_valid`` or on the VC presented. A payload that does not
-transfer stays presented, unchanged, except in one case: when the payload
-has been presented for at least 8 cycles, its VC's ready is low, and another
-VC has a payload waiting at its head with its ready high, that payload
-replaces the presented one in the next cycle. The replaced payload is not
-lost. It is presented again later, and it is still the first of its VC to
-transfer. A VC whose consumer stalls therefore holds up the others for at
-most 8 cycles at a time, and the layer never switches to a VC that can't
-take its payload. After a transfer, or when nothing is presented, the layer
-presents the VCs with a payload waiting in turn, whatever their readys. The
-turn moves on from the last VC presented in its turn, a VC that was replaced
-has had its turn, and the payload brought in by a switch takes none. A VC
-whose payload was replaced is passed over until its ready is next high, so a
-stalled consumer costs the others one hold and not one per turn.
+``m_rx_ready`` of VC ``m_rx_vc`` are both high. The consumer of each VC must
+keep two rules. Its ``m_rx_ready`` must not depend on ``m_rx_valid``,
+``m_rx_vc`` or ``m_rx_data``. Once its ready is high, it must stay high
+until a payload of that VC transfers, so it may fall only in the cycle after
+such a transfer, a flush or a reset. A consumer that can't take a payload
+keeps its ready low until it can.
 
-A payload stays for 8 cycles before it can be replaced because the new
-payload appears a cycle after the switch is decided. With immediate
-switching, two consumers whose readys alternate out of phase would make the
-layer swap payloads for ever with no transfer.
-A VC with a payload waiting whose ready is high at least once in every 8
-consecutive cycles transfers within 10 × ``NUM_VC`` cycles.
+A payload that does not transfer stays presented, unchanged, unless another
+VC can take a payload at once. When the presented VC's ready is low and
+another VC has a payload waiting with its ready high, the layer reads that
+payload and presents it in the next cycle, where it transfers because its
+ready is still high. The replaced payload goes back to the head of its VC.
+It is presented again later, and it is still the first of its VC to
+transfer. After a transfer, or when nothing is presented, the layer picks
+the next payload among the VCs with a payload waiting and their ready high,
+and only when there is none among those with their ready low. Every pick,
+a switch included, is round robin from the VC after the one read last.
+
+A payload is waiting from the cycle after the layer writes it into the
+receive buffer, once every earlier payload of its VC has transferred. An
+in-order DATA flit is written in the cycle it arrives on ``s_flit_data``. If
+VC *v* has a payload waiting and its ready high in cycle *t*, a payload of
+*v* transfers in cycle *t* + max(``NUM_VC`` − 1, 1) at the latest. For
+example, with ``NUM_VC`` 4, VC 1 presented and its consumer stalled, and
+payloads waiting on VCs 2, 3 and 0 whose readys all rise in cycle *t*, the
+layer presents VC 2 in *t* + 1, VC 3 in *t* + 2 and VC 0 in *t* + 3, and
+each transfers in the cycle it is presented. With one or two VCs a payload
+waits at most one cycle, the cycle in which it is read.
+
+The second rule is what lets the layer switch without waiting. A VC brought
+in by a switch can't lose its ready before its payload transfers, so every
+switch ends in a transfer in the next cycle. A consumer that breaks a rule
+loses nothing. Every payload is still delivered exactly once and in order
+within its VC, but the bound above no longer holds. Two consumers whose
+readys alternate out of phase, for example, can make the layer swap
+payloads with no transfer for as long as they keep it up.
 
 A flush (see Flush) is the other exception: ``m_rx_valid`` falls with the
 payload untransferred.
