@@ -376,15 +376,57 @@ bases given by ``local_size``, a valid bit per slot, a head slot and a freed
 count per VC, and the transaction-layer receive port. ``rx_write`` writes
 ``rx_payload`` at the region of ``rx_vc``, slot ``rx_slot``, and sets its
 valid bit. ``slot_busy`` is the valid bit at ``rx_vc`` and ``rx_slot``. The
-RAM's read data register is ``m_rx_data``. A read of a VC's head is issued
-when the presented payload transfers, or nothing is presented, or the
-presented VC is not ready and another VC's head is valid with its ready
-high, following the switching rule and round robin of the specification.
-A payload is kept on the port for 8 cycles (``SWITCH_HOLD``) before a switch
-may replace it, counted by a 3-bit age register, and a VC whose payload was
-replaced is marked passed over until its ready is next high.
-``freed`` counts payloads transferred per VC, modulo 512. ``rxbuf_empty``:
-no valid bit is set.
+RAM's read data register is ``m_rx_data``. ``freed`` counts payloads
+transferred per VC, modulo 512, and ``rxbuf_empty`` is high when no valid bit
+is set. The valid bit written is decoded by ``olv_rpl_write_decode``, which
+the sequence tracker shares.
+
+Each VC has a read pointer, which is its head slot while the VC is not
+presented and the slot after the head while it is. A VC can be read when the
+valid bit at its read pointer is set. In the cycle the presented payload
+transfers, or when nothing is presented, the unit reads one of the VCs that
+can be read and have their ready high, or one of all that can be read when
+none of those is ready. While a payload is presented to a consumer that is
+not ready, it reads only among the VCs with their ready high, which leaves
+out the presented VC. The pick is the first of these VCs after
+``present_vc_reg``, which keeps the VC read last even when nothing is
+presented, so the round robin needs no register of its own. The pick
+addresses the RAM in the same cycle, and its payload is on ``m_rx_data`` in
+the next. A read while the presented payload stays is a switch, and it sets
+the replaced VC's read pointer back to the presented slot.
+
+The bound of the interface specification follows from the round robin. In
+a wait that starts in cycle *t*, each cycle reads a VC whose ready is high,
+and that VC transfers in the next cycle because its consumer keeps its
+ready. Each read moves the turn forward without passing the waiting VC.
+With a payload presented at *t*, the turn starts at the presented VC, so at
+most ``NUM_VC`` − 2 other VCs are read first. With nothing presented at *t*,
+nothing was read in cycle *t* − 1, so only a VC written in that cycle can
+have a payload waiting, and it is read at once. For example, with
+``NUM_VC`` 3, VC 0 presented and stalled, and VCs 1 and 2 waiting with their
+readys high, VC 1 is read at *t* and transfers at *t* + 1, where VC 2 is read
+to transfer at *t* + 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Meaning
+   * - ``base_reg``, ``last_reg``
+     - Per VC, the first address and the last slot of the region, loaded
+       from ``local_size`` a cycle late.
+   * - ``valid_reg``
+     - One bit per entry, set by a write and cleared by the transfer of the
+       payload in it.
+   * - ``read_slot_reg``
+     - Per VC, the read pointer.
+   * - ``present_reg``, ``present_vc_reg``
+     - ``m_rx_valid`` and ``m_rx_vc``. ``present_vc_reg`` also starts the
+       round robin.
+   * - ``present_slot_reg``, ``present_addr_reg``
+     - Slot and entry of the presented payload.
+   * - ``freed_reg``
+     - ``freed``.
 
 olv_rpl_crc
 ~~~~~~~~~~~
