@@ -563,7 +563,9 @@ is empty or its last message leaves in this cycle. Messages leave one per
 cycle per VC, in slot order, each to its consumer: VC 0 requests to the
 completer and VC 1 responses to the requester. The first message of a flit
 can leave in the cycle after the flit transfers. A malformed message leaves
-without reaching its consumer. The completer gets the header, the whole
+without reaching its consumer. A payload that transfers in the cycle
+``tl_flushed`` pulses is kept, although a replay layer that meets its own
+specification presents none then. The completer gets the header, the whole
 data field and payload bits 359 to 104 as the mask, which means something
 only for a WRITE_MASKED. On ``tl_flushed`` both registers are emptied
 and no message leaves in that cycle.
@@ -685,8 +687,11 @@ status carries an old value of zero. ``CNT_MEMORY_ERROR`` and
 ``CNT_ADDRESS_ERROR`` count the response messages sent, so an error
 response of an orphan is not counted.
 
-A request takes the lowest free entry. ``m_mem_req_tag`` and every other
-field stay steady while a request is presented. The aperture and
+The entry for the next request is chosen in the cycle the one before it
+is taken, or while none is free, and then stays: it is the lowest entry
+free before that cycle's memory response, or the entry freed by that
+response when no other is free. ``m_mem_req_tag`` and every other field
+stay steady while a request is presented. The aperture and
 ``CTRL.CPL_ENABLE`` are applied as they stand in the cycle the request
 reaches the head of the issue order. ``m_mem_req_amo_op`` and
 ``m_mem_req_amo_size`` are zero for a READ or a WRITE. The first request

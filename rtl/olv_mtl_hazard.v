@@ -92,18 +92,21 @@ module olv_mtl_hazard #(
   // Free list. The entry handed out is registered and moves only when it is
   // taken or when none was free, so the tag of a request presented to the
   // memory never changes under it. The next one is the lowest entry free
-  // after this cycle's response other than the one handed out now, which
-  // keeps issue off the search and lets an entry freed in this cycle go out
-  // in the next.
+  // before this cycle's response other than the one handed out now. Only
+  // when there is none does the entry freed in this cycle go next, through
+  // a mux after the search, because the memory's response tag arrives too
+  // late to go through the search itself.
   reg                     free_valid_reg;
   reg     [    CPL_W-1:0] free_index_reg;
   reg     [CPL_DEPTH-1:0] free_first;
   wire    [CPL_DEPTH-1:0] free_other;
   reg     [CPL_DEPTH-1:0] free_below;
   reg     [    CPL_W-1:0] free_other_index;
+  wire                    freed_now;
   integer                 i;
 
-  assign free_other = (~live_reg & ~free_first) | (retire_hit & live_reg);
+  assign free_other = ~live_reg & ~free_first;
+  assign freed_now  = retire && live_reg[retire_index];
 
   // lowest set bit by a prefix OR in log steps, then its number
   always @(*) begin
@@ -124,8 +127,8 @@ module olv_mtl_hazard #(
       free_valid_reg <= 1'b1;
       free_index_reg <= {CPL_W{1'b0}};
     end else if (issue || !free_valid_reg) begin
-      free_valid_reg <= |free_other;
-      free_index_reg <= free_other_index;
+      free_valid_reg <= |free_other || freed_now;
+      free_index_reg <= (|free_other) ? free_other_index : retire_index;
     end
   end
 

@@ -140,9 +140,10 @@ class CplModel:
     The head is checked a cycle ahead: when it enters the stage it takes
     its aperture result and the set of entries at memory that it conflicts
     with, including the request issuing in that cycle and leaving out an
-    entry whose response is taken in that cycle. Entries are handed out
-    lowest free first: the entry handed out is chosen when the one before
-    it is taken, or while none is free, and then stays.
+    entry whose response is taken in that cycle. The entry handed out is
+    chosen when the one before it is taken, or while none is free, and then
+    stays: the lowest entry free before that cycle's response, or the entry
+    freed in that cycle when no other is free.
     """
 
     def __init__(self, depth):
@@ -160,11 +161,11 @@ class CplModel:
     def free_entry(self):
         return self.pointer
 
-    def lowest_free(self):
+    def lowest_free(self, freed=None):
         for index, entry in enumerate(self.entries):
-            if entry is None:
+            if entry is None and index != freed:
                 return index
-        return None
+        return freed
 
     def at_memory(self):
         return sum(entry is not None for entry in self.entries)
@@ -271,5 +272,5 @@ class CplModel:
 
         # the entry handed out moves only when taken, or when none was free
         if out.issue or self.pointer is None:
-            self.pointer = self.lowest_free()
+            self.pointer = self.lowest_free(retired)
 
