@@ -614,7 +614,9 @@ When it is taken, the tag becomes QUARANTINED, ``CNT_TIMEOUT`` counts and
 ``IRQ_STATUS.TIMEOUT`` is set. If the tag's link response is taken first,
 it is delivered and the TIMEOUT is dropped. Either way the local agent gets
 exactly one response. A QUARANTINED tag is never reused until its late
-response arrives or the layer is flushed.
+response arrives or the layer is flushed. A request whose TIMEOUT is taken
+while its message still waits in the packer is sent all the same, and its
+response is then a late one.
 
 A request waiting at ``s_req`` counts ticks in the same way from the first
 cycle it is presented, and when the count reaches ``LIMIT`` it is answered
@@ -921,7 +923,7 @@ Registers
    * - 0x0A4
      - ``CNT_REQUEST``
      - RC
-     - Request messages sent
+     - Request messages handed to the packer
    * - 0x0A8
      - ``CNT_RESPONSE``
      - RC
@@ -929,7 +931,7 @@ Registers
    * - 0x0AC
      - ``CNT_COMPLETION``
      - RC
-     - Response messages sent by the completer
+     - Response messages handed to the packer by the completer
 
 The counters are 16 bits and saturate. Access RC means read-only, where any
 write clears the register. ``CNT_MALFORMED`` counts two in a cycle where a
