@@ -16,7 +16,7 @@ CNT_W = 9
 PAYLOAD_W = 2464
 
 # receive buffer depth of each test build
-DEPTHS = {"rpl": 128, "rpl_vc1": 128, "rpl_vc4": 128, "rpl_small": 32}
+DEPTHS = {"rpl": 128, "rpl_vc1": 128, "rpl_vc3": 128, "rpl_vc4": 128, "rpl_small": 32, "rpl_rx256": 256}
 
 # A VC whose head is waiting with its consumer ready in cycle t transfers
 # by cycle t + receive_bound(NUM_VC), while every consumer keeps the rule.
@@ -35,7 +35,7 @@ class Bench:
         self.num_vc = len(dut.m_rx_ready)
         build = os.environ.get("OLV_BUILD", "rpl")
         self.depth = DEPTHS[build]
-        expected_vc = {"rpl_vc1": 1, "rpl_vc4": 4}.get(build, 2)
+        expected_vc = {"rpl_vc1": 1, "rpl_vc3": 3, "rpl_vc4": 4}.get(build, 2)
         assert self.num_vc == expected_vc, "build %s has %d VCs" % (build, self.num_vc)
         self.rng = random.Random(int(os.environ.get("OLV_SEED", "1")))
         self.model = RxbufModel(self.num_vc, self.depth)
