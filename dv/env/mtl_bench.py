@@ -503,12 +503,14 @@ class Bench(BenchBase):
             port.agent.reset()
             port.driven_request = None
             self.cover("reset of %s" % port.name)
+            self.log.info("cycle %d: reset of %s, its peer flushes %d cycles later", self.cycle, port.name, gap + 1)
 
         self.at(self.cycle + 1, assert_reset)
         await self.cycles(1 + reset_cycles)
 
         def released():
             port.in_reset = False
+            self.log.info("cycle %d: %s out of reset", self.cycle, port.name)
             self.link.release(port.side, self.cycle, self.rng.randint(4, 12))
             if first_request is not None:
                 port.agent.send(first_request)

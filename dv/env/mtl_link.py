@@ -196,8 +196,10 @@ class Link:
         side.credits[vc] -= 1
         side.sent[vc] += 1
         receiver = side.peer
-        # a receiver that is down and not yet due up discards, as its layer is not running with this one
-        if receiver.in_reset or not receiver.up and receiver.up_at is None:
+        # A receiver that is down and not yet due up discards, as its layer is not running with this
+        # one. So does one that was reset while the sender has not yet flushed: the sender's flits
+        # belong to the session before the reset.
+        if receiver.in_reset or not receiver.up and receiver.up_at is None or side.pulse_due > cycle:
             receiver.report(vc, payload)
             return
         low, high = self.latency
@@ -248,6 +250,8 @@ class Link:
             return act
 
         # the action runs at the start of the cycle after the cause
+        first.pulse_due = cycle + 1
+        second.pulse_due = cycle + 1 + gap
         self.at(cycle + 1, lambda when: self._new_epoch())
         self.at(cycle + 1, cause(first))
         self.at(cycle + 1 + gap, cause(second))
