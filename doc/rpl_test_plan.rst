@@ -27,8 +27,14 @@ holds:
   the LPM runs L1 entry (request, both acknowledgements, commit, link
   down, wake),
 - a sender per port that presents payloads carrying their VC and a per-VC
-  index, and a receiver per port with per-VC ready patterns that never
-  depend on ``m_rx_valid`` or ``m_rx_vc``,
+  index, and a receiver per port that keeps the consumer rule. A VC's ready
+  depends only on the cycle, the seed and that VC's own transfers, and once
+  high it stays high until a payload of the VC transfers, a flush is
+  reported on ``tl_flushed`` or the port is reset. The random patterns keep
+  a ready low after each transfer for 0 to 4 or 0 to 60 cycles, the limit
+  drawn each time, raise it with a fixed chance in each cycle, or raise it
+  once in every 2 or 3 cycles. A VC that a test stalls while its ready is
+  high takes one more payload first, and the tests allow for it,
 - a scoreboard per VC and direction. Every payload is delivered once and
   in order. A payload may be missing only if a reported flush at either end
   has its cause at or after the cycle the payload was taken, and the missing
@@ -62,15 +68,31 @@ time are measured in the tests and printed as ``MEASURE`` lines.
        enable, the retry limit, and an APB access in the first cycle after
        each reset. Runs on all four builds.
    * - ``test_rpl_switch``, ``test_rpl_review_pairs``
-     - Receive VC switching with consumers ready once every 1, 2 or 3
-       cycles at every phase, and beside a stalled VC, against the bound of
-       10 × ``NUM_VC`` cycles.
+     - Receive VC switching with readys rising once in every 1, 2 or 3
+       cycles at every phase, and beside a stalled VC. Every VC must keep
+       moving, and its wait stays within the switching bound (see Receive
+       wait). Runs on the shipped build and the three- and four-VC builds.
+   * - ``test_rpl_wait``
+     - Each VC's wait against the switching bound, with every VC loaded.
+       Readys held low for random stretches of up to 60, 20 and 4 cycles,
+       with the stretch limit drawn per VC, readys rising with a random
+       chance per cycle, and every ready rising in the same cycles at
+       periods of 1 to ``NUM_VC`` + 2, one phase with VC 0 stalled. A run
+       must measure at least 50 transfers per VC and, with more than one
+       VC, cycles in which a switch is due. Runs on the one-, two-, three-
+       and four-VC builds.
    * - ``test_rpl_review``
      - One or more cases for each finding R1 to R6 of the design review,
-       and R11: after a lost flit is repaired, or an ACK flit is spoiled on
-       an idle link, neither end sends a flit once its owed ACK flits have
-       gone (2 × ``NUM_VC`` × (``ACK_DELAY`` + 2) cycles), and
-       ``CNT_NAK_TIMEOUT`` stays still.
+       R11 and R17. R11: after a lost flit is repaired, or an ACK flit is
+       spoiled on an idle link, neither end sends a flit once its owed ACK
+       flits have gone (2 × ``NUM_VC`` × (``ACK_DELAY`` + 2) cycles), and
+       ``CNT_NAK_TIMEOUT`` stays still. R2: VC 1 stalled and VC 0's ready
+       rising only in odd cycles. R17: VC 1 stalled, VC 0's ready rising
+       once in every 8 cycles at each of the 8 phases and the readys of
+       the VCs from 2 up rising every other cycle, at full and at sparse
+       load. In R2 and R17 VC 0's wait stays within the switching bound,
+       and a stalled VC takes no payload beyond the one its held ready
+       allows.
    * - ``test_rpl_replay``
      - A corrupt flit in a replay run, a replay of a replay, a NAK during
        a run, a NAK meeting the replay timer, sequence and window wrap,
@@ -152,6 +174,29 @@ time are measured in the tests and printed as ``MEASURE`` lines.
        payload in its receive buffer or a freed count not yet sent, as
        far as these show at the ports.
 
+Receive wait
+~~~~~~~~~~~~
+
+A VC with a payload waiting and its ready high must transfer within
+max(``NUM_VC`` − 1, 1) cycles (interface specification, section Handshake
+rules). The tests judge this from the ports. A payload is waiting from the
+cycle after its DATA flit was first taken at ``s_flit``, where the layer
+writes it, or from the cycle after the previous transfer of its VC,
+whichever is later. The wait runs from the first cycle in which the payload
+is waiting and its VC's ready is high to the cycle in which it transfers.
+For example, at ``NUM_VC`` 2, a DATA flit of VC 0 taken at ``s_flit`` in
+cycle 100, behind payloads of VC 0 that have all transferred, is waiting
+from cycle 101. If VC 0's ready rises in cycle 104, the payload must
+transfer by cycle 105. In ``make test`` the longest waits of
+``test_rpl_wait`` are 1, 1, 2 and 3 cycles at ``NUM_VC`` 1 to 4, so every
+build reaches its bound and none exceeds it.
+
+The same watch checks the switch. When the presented VC's ready is low and
+another VC has a payload waiting and its ready high, the next cycle must
+present a VC whose ready was high. On the receive buffer of release 1.0,
+with its 8-cycle hold, this check fails in ``test_rpl_wait``,
+``test_rpl_switch`` and both review cases.
+
 Unit benches
 ------------
 
@@ -200,10 +245,14 @@ Checkers
 --------
 
 ``olv_rpl_checker.sv`` holds the port rules: valid and data stable until
-ready on ``s_tx``, ``m_flit`` and ``s_flit``, the receive switching rule
-with its hold, ``s_flit_ready`` from the second cycle after reset, the
-pulses of ``ll_retrain_req`` and ``tl_flushed``, no credit or ready outside
-``tl_up``, and the outputs held low in reset. The unit checkers hold the
+ready on ``s_tx``, ``m_flit`` and ``s_flit``, the receive switching rule,
+``s_flit_ready`` from the second cycle after reset, the pulses of
+``ll_retrain_req`` and ``tl_flushed``, no credit or ready outside ``tl_up``,
+and the outputs held low in reset. A payload that does not transfer must
+stay, or give way to a VC whose ready was high in the cycle before. The
+consumer rule binds the testbench (``rx_ready_kept``). A ready that is high
+must stay high until a payload of its VC transfers, and it may fall from the
+cycle of ``tl_flushed`` on and in reset. The unit checkers hold the
 window, credit and ordering invariants of their units, among them: a corrupt
 flit never writes, the acknowledgement moves forward by at most 8 and only
 over received numbers, the pending NAK range stays inside the window, the
@@ -229,14 +278,22 @@ RAM macros and netlists
 -----------------------
 
 The RAM wrappers' macro mappings run on our own models of the four ASAP7
-macros (``dv/models``) in the builds ``rpl_macro``, ``rpl_small_macro`` and
-``stack_macro``: ``test_rpl_traffic`` and ``test_rpl_replay`` on the shipped
-and the small build, and ``test_stack_traffic``, each with seed 1. The
+macros (``dv/models``) in the builds ``rpl_macro``, ``rpl_small_macro``,
+``rpl_rx256_macro`` and ``stack_macro``: ``test_rpl_traffic`` and
+``test_rpl_replay`` on the shipped build, the small build and the build
+with ``RX_DEPTH`` 256, the only size at which the receive mapping uses two
+banks of macros, and ``test_stack_traffic``, each with seed 1. The
 models take the pins and clocks of the Liberty views and give read data
 after the clock edge of the read. Where the Liberty gives no value, after a
 write to the one-port macro and after an edge without a read enable, they
 give X, so only the mappings' re-read of the last address keeps
 ``rd_data``. The register-file model writes under its bit mask.
+
+At ``RX_DEPTH`` 256 each VC's region holds 128 payloads. The replay case
+``lost_credit_refresh`` therefore loses every credit return until the
+region has been used and the receiver's last ACK flit has gone, for the
+region size plus 2\ *L* + 40 cycles and at least 150. The refresh must then
+bring the credit back.
 
 The synthesized netlist of the shipped build runs with the cell models and the
 same macro models, starting from unknown flops and RAM words. ``make
@@ -405,12 +462,6 @@ Not covered yet
 ---------------
 
 The receive check, the transmit unit, the register file and the top are not
-proved formally, and the sequence tracker's proof is bounded (see Formal). No
-build in the test lists has a receive buffer of 256 entries, the only size at
-which the receive mapping uses two banks of macros. One probe ran that size,
-with a replay buffer of 256, on the mappings and on the behavioural wrappers
-(``test_rpl_traffic`` and ``test_rpl_replay``, seed 1). Both gave the same
-results: the traffic test passed, and of the replay cases only
-``lost_credit_refresh`` failed, finding the credit of VC 0 back before the
-refresh. That case loses the credit returns for a fixed 150 cycles, which by
-our reading a region of 128 payloads outlasts, so later returns get through.
+proved formally, and the sequence tracker's proof is bounded (see Formal).
+The build with ``RX_DEPTH`` 256 runs only on the macro mappings, with the
+shipped replay depth of 128.

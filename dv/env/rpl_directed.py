@@ -419,22 +419,21 @@ def runs_of(replays):
 
 
 def switch_bound(num_vc):
-    """Cycles within which a VC with a valid head and its ready high transfers
-    (interface specification, Handshake rules)."""
-    return num_vc + 1
+    """Cycles within which a VC with a payload waiting and its ready high
+    transfers (interface specification, Handshake rules)."""
+    return max(num_vc - 1, 1)
 
 
 class HeadWatch:
     """Each VC's wait at one port's m_rx, judged from the ports alone.
 
-    A payload is the valid head of its VC from the cycle after its DATA
-    flit was first taken at s_flit, or from the cycle after its VC's
-    previous transfer, whichever is later. Its wait runs from the first
-    cycle in which it is the valid head and its VC's ready is high to the
-    cycle it transfers. The watch also fails when the presented VC's ready
-    is low while another VC has a valid head and its ready high, and the
-    next cycle presents no VC whose ready was high. A flush or reset starts
-    it again.
+    A payload is waiting from the cycle after its DATA flit was first taken
+    at s_flit, or from the cycle after its VC's previous transfer, whichever
+    is later. Its wait runs from the first cycle in which it is waiting and
+    its VC's ready is high to the cycle it transfers. The watch also fails
+    when the presented VC's ready is low while another VC has a payload
+    waiting and its ready high, and the next cycle presents no VC whose
+    ready was high. A flush or reset starts it again.
     """
 
     def __init__(self, bench, port, watch):
@@ -511,7 +510,7 @@ class HeadWatch:
         if due is not None:
             replaced, ready_before = due
             if presented is None or presented[0] == replaced or not ready_before >> presented[0] & 1:
-                self.bench.fail("port %s: cycle %d: VC %d presented with its ready low beside a ready valid head, "
+                self.bench.fail("port %s: cycle %d: VC %d presented with its ready low beside a ready waiting VC, "
                                 "and no switch to a ready VC in the next cycle" % (port.name, cycle - 1, replaced))
 
         ready = port.rx_ready.value

@@ -118,7 +118,8 @@ async def payload_held_on_disable(dut):
         raise CheckError("port B: no payload presented to the stalled consumer")
     delivered = b.scoreboard.delivered_total
     if delivered > allowed:
-        raise CheckError("port B: %d payloads delivered to stalled consumers, %d readys were held" % (delivered, allowed))
+        raise CheckError("port B: %d payloads delivered to stalled consumers, %d readys were held"
+                         % (delivered, allowed))
     held = count - delivered
     await bench.disable(b)
     await bench.wait_until(lambda: b.flushes == 1, 10, "flush at B")

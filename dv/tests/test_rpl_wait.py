@@ -13,7 +13,8 @@ async def run_phases(bench, watches, phases):
         for port in bench.ports:
             setup(port)
         await bench.cycles(PHASE)
-        bench.log.info("after %s: %s", name, "; ".join("%s %s" % (watch.port.name, watch.report()) for watch in watches))
+        reports = ["%s %s" % (watch.port.name, watch.report()) for watch in watches]
+        bench.log.info("after %s: %s", name, "; ".join(reports))
         bench.cover("receive wait phase %s" % name)
 
 
@@ -38,7 +39,7 @@ def judge(bench, watches, what):
 
 @cocotb.test()
 async def random_stalls(dut):
-    """Every VC loaded, its consumer low for random stretches of up to 60, 20 or 4 cycles, then ready until a transfer."""
+    """Every VC loaded, each consumer low for random stretches of up to 60, 20 or 4 cycles, then ready to a transfer."""
     bench = await make_bench(dut, variant=1)
     watches = [HeadWatch(bench, port, bench.watch[port.name]) for port in bench.ports]
     for port in bench.ports:
