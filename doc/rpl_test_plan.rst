@@ -311,14 +311,18 @@ Formal
 ``make formal`` runs the proofs of four units next to those of the
 Olivares-LPM (``dv/formal/rpl_*``), with the same runner and the same rule:
 a proof that fails, is undecided or runs out of time fails the target. Each
-harness wraps one unit alone at ``NUM_VC`` 2. The units that hold payloads
+harness wraps one unit alone at ``NUM_VC`` 2, except the receive buffer's,
+which runs at ``NUM_VC`` 1, 2, 3 and 4. The units that hold payloads
 see an 8-bit payload, which ``dv/formal/rpl_narrow.vh`` sets for the proofs
 only, since the data path is a RAM that the proofs follow through one tracked
 entry. The environment is written as assumptions in the harness, each with
 its reason, and the solver picks every other input in every cycle. The
-receive readys in particular are free, so a consumer may even look at
-``m_rx_valid``, which the interface specification forbids. A proof that
-holds for such a consumer holds for a legal one.
+receive readys are free too, so a consumer may even look at ``m_rx_valid``,
+which the interface specification forbids. A proof that holds for such a
+consumer holds for a legal one. Only the receive bound needs the consumer
+rule, and its harness assumes it from the second cycle of the tracked
+slot's wait to its transfer, for every VC. Before that the readys stay
+free, so the bound holds whatever the consumers did earlier.
 
 A tracked entry works as follows. The solver picks one slot of one VC (or
 one sequence number) at the start and keeps it. The harness remembers what
@@ -329,7 +333,8 @@ slot.
 Every proved property is also a concurrent assertion in the unit's checker,
 so it is checked in every simulation as well:
 ``olv_rpl_rxbuf_checker`` (``a_present_written``, ``a_slot_busy``,
-``a_present_hold``, ``a_switch_hold``, ``a_progress``), ``olv_rpl_replay_checker``
+``a_present_hold``, ``a_switch_at_once``, ``a_ready_first``, ``a_bound``),
+``olv_rpl_replay_checker``
 (``a_count``, ``a_count_max``, ``a_run_inside``, ``a_ram_one_port``,
 ``a_rp_entry``), ``olv_rpl_seq_checker`` (``a_ack_step``, ``a_ack_received``,
 ``a_ack_written``, ``a_unseen_in_reach``, ``a_bits_inside``,
@@ -347,31 +352,32 @@ the rest, and these are not repeated in the checkers.
      - Properties
      - Engine, depth
      - Left out
-   * - ``rpl_rxbuf`` (order)
+   * - ``rpl_rxbuf`` (order), ``NUM_VC`` 1 to 4
      - ``olv_rpl_rxbuf``, ``RX_DEPTH`` 32
      - Each VC presents its slots in slot order from slot 0, each written
        slot exactly once and with the payload last written there, and
        never a slot that was not written. ``slot_busy`` is exact. An
        untaken payload stays unchanged, or is replaced by another VC's head
-       after 8 cycles on the port, when the replaced VC was not ready and
-       the new one was.
-     - k-induction, unbounded (induction over 10 steps)
+       when the replaced VC was not ready and the new one was. When the
+       presented VC is not ready and another VC's head is waiting with its
+       ready high, a switch happens at once. After a transfer or with
+       nothing presented, a VC with its ready high is presented next when
+       one has a head waiting.
+     - k-induction, unbounded (induction over 4 steps)
      - The region sizes are fixed for a run (any split of at most
        ``RX_DEPTH``, empty regions included), because they change only on
        leaving DISABLED. No write comes in the first cycle out of reset,
        when the region bases are loading. Writes go only to free slots in
        range, as the receive check guarantees. Reset and flush are free.
-   * - ``rpl_rxbuf`` (progress)
-     - ``olv_rpl_rxbuf``, ``RX_DEPTH`` 32, regions of 8 slots in all
-     - A VC whose head slot is written and whose ready is high at least
-       once in every 8 cycles transfers within 10 × ``NUM_VC`` cycles.
-     - PDR, unbounded
-     - As above. **Fails**, see below.
-   * - ``rpl_rxbuf`` (bound)
-     - ``olv_rpl_rxbuf``, ``RX_DEPTH`` 32, regions of 4 slots in all
-     - The same VC transfers within 23 cycles.
-     - PDR, unbounded
-     - As above.
+   * - ``rpl_rxbuf`` (bound), ``NUM_VC`` 1 to 4
+     - ``olv_rpl_rxbuf``, ``RX_DEPTH`` 32
+     - A head waiting with its ready high in cycle *t* transfers by cycle
+       *t* + max(``NUM_VC`` − 1, 1), the receive bound of the interface
+       specification.
+     - k-induction, unbounded (induction over 4 steps)
+     - As above, and the consumer rule during the wait. The checker's
+       ``a_bound`` likewise ignores a wait in which some consumer breaks
+       the rule after its first cycle.
    * - ``rpl_replay``
      - ``olv_rpl_replay``, ``REPLAY_DEPTH`` 8
      - The unacknowledged count equals ``next_seq`` minus the oldest
@@ -416,38 +422,28 @@ Every proof has a cover task beside it (a switch, a wrap of a region, a
 one-slot region, a long wait, a replayed flit taken with the window full, a
 NAK merged into a run, the replay timer, a return of two slots from a moved
 head, a credit error and so on). With three proofs at a time (``make formal
-JOBS=3``) the whole target took 2 minutes 50 seconds on a shared machine,
-most of it in the Olivares-LPM's committed-bound proof (151 s). The
-Olivares-RPL jobs took from 2 to 109 seconds each, the longest being the
-switching bound proof.
+JOBS=3``) the whole target took 305 seconds on a machine busy with other
+work (load average above 10 on 8 cores). The longest jobs were the
+Olivares-LPM's committed-bound proof (261 s) and the receive bound proof at
+``NUM_VC`` 4 (196 s). The other receive buffer jobs took from 1 to 49
+seconds each.
 
-The progress proof fails. The solver's counterexample: VC 1's consumer
-stalls with its payload presented from cycle *t* + 1, and VC 0's payload
-reaches its head at *t*, the cycle that VC 1 was read. VC 0's ready is
-high at *t* + 7, one cycle before VC 1's hold ends, and next at *t* + 15,
-where the switch is made, so VC 0 is presented from *t* + 16 and transfers
-at its next ready, *t* + 23. That is 23 cycles against the interface
-specification's 10 × ``NUM_VC`` = 20. Both readys are fixed patterns (VC 0
-high every 8 cycles, VC 1 low), so a legal consumer can produce them. The
-bound proof shows that 23 is the worst case at ``NUM_VC`` 2 with regions
-of 4 slots, and the same proof with 22 found a counterexample. The switching
-proofs keep the regions small because PDR slows down with every slot in
-use, and ``RX_DEPTH`` stays at 32 because the unit decodes its valid bits
-in rows of 16.
-
-At ``NUM_VC`` 3 and 4 the bound is missed by far. These runs were made by
-hand with ``RX_DEPTH`` 4, on the receive buffer as it was before its valid
-bits were written by rows of 16, which now needs ``RX_DEPTH`` 32, where PDR
-found no counterexample within 9 minutes. In the counterexamples the
-waiting VC's ready comes either inside the hold of the presented payload or
-in the same cycle as the ready of a VC that the turn prefers at the switch.
-At ``NUM_VC`` 4 the harness found waits beyond 40, 50, 62 and (with a wider
-wait counter) 100 cycles, and at ``NUM_VC`` 3 beyond 30 and 62 cycles. A
-bound of 200 at ``NUM_VC`` 4 was left undecided after 15 minutes, so
-whether a VC can be passed over for ever was not settled. The failing
-``NUM_VC`` 2 job stays in the list, marked known in ``dv/formal/run.py``,
-so its failure is reported without failing ``make formal``, until the
-design or the specification changes.
+The receive bound proof states, as lemmas, the two facts that the bound
+rests on (section olv_rpl_rxbuf of the Olivares-RPL design description).
+With nothing presented, at most one VC has a head that can be read. In a
+wait past its first cycle, a payload is presented, the presented VC was read
+with its ready high and did not transfer in the cycle before, and its
+distance ahead of the waiting VC in the round robin plus the cycles waited
+is at most the bound. The bound is exact. The cover task of each
+``NUM_VC`` reaches a transfer after exactly that wait, which the unit
+bench's ``test_bound_reached`` also measures for every VC. As a check of
+the harness, a copy with the bound one cycle shorter fails at ``NUM_VC`` 2,
+3 and 4, and a copy of the unit whose round robin starts at the VC read last
+instead of the one after fails the bound at ``NUM_VC`` 3 and 4 by
+bounded model checking. A copy that reads VCs whose ready is low before a
+ready one fails the order proof at ``NUM_VC`` 3 (at ``NUM_VC`` 2 it is
+equivalent, since the round robin then always comes to the other VC
+first). These copies are deliberate test bugs and are not in the project.
 
 The sequence tracker's proof is only bounded. Its properties hold for
 every bit of the window only together, and no unbounded engine decided
