@@ -673,7 +673,9 @@ or above ``APERTURE_LIMIT``), or any request while ``CTRL.CPL_ENABLE`` is
 clear, is answered with ADDRESS_ERROR, counted in ``CNT_ADDRESS_ERROR`` and
 never reaches memory. It is answered in its place in the order, once the
 requests ahead of it have gone to memory, without waiting for conflicts,
-fences or a free entry.
+fences or a free entry. The request after it reaches the head of the issue
+order no earlier than the cycle after the answer is taken, so ADDRESS_ERROR
+answers go at most one every second cycle.
 
 A memory response is taken in a cycle where its response message can enter
 the packer. Its entry is freed in that cycle and can be taken again in the

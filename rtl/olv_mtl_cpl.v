@@ -181,8 +181,11 @@ module olv_mtl_cpl #(
 
   assign m_mem_req_valid = rst_n && stage_valid_reg && stage_inside_reg && stage_clear && free_valid && seen_reg;
   assign issue = m_mem_req_valid && m_mem_req_ready;
+  // An answered request leaves the stage a cycle before the next head can
+  // enter, because the answer's turn depends on the memory response tag,
+  // which must stay off m_rx_ready and so off the replay layer's RAM address.
   assign stage_leave = issue || answer_taken;
-  assign req_ready = !stage_valid_reg || stage_leave;
+  assign req_ready = !stage_valid_reg || issue;
   assign stage_load = req_valid && req_ready;
 
   // A flush drops a staged request unless it is already presented to the

@@ -214,7 +214,7 @@ class CplModel:
         taken = out.msg_valid and bool(inputs.msg_ready)
         out.rsp_ready = inputs.rsp is not None and (out.rsp_drop or (out.msg_from_memory and taken))
         error_taken = error_message and pick_error and taken
-        out.req_ready = stage is None or out.issue or error_taken
+        out.req_ready = stage is None or out.issue
         out.load = inputs.head is not None and out.req_ready
         out.ev_completion = taken
         out.ev_address_error = error_taken
