@@ -181,6 +181,9 @@ class PortModel:
         self.statuses = dict.fromkeys(STATUS_NAME, 0)
         self.up = 0
         self.orphans_retired = 0
+        self.free_since = {}
+        self.free_default = -1 << 30
+        self.untracked = []
 
     def count(self, name, irq=None):
         self.counts[name] = min(self.counts[name] + 1, COUNTER_MAX)
@@ -295,7 +298,11 @@ class Model:
         holder = port.tags.get(message.tag)
         if holder is not None:
             self.fail("port %s: tag %d of %r taken again by %r" % (port.name, message.tag, holder, request))
+        lower = self._lower_free_tag(port, message.tag, request.accepted)
+        if lower is not None:
+            self.fail("port %s: %r took tag %d while tag %d was free" % (port.name, request, message.tag, lower))
         port.tags[message.tag] = request
+        port.free_since[message.tag] = None
         request.tag = message.tag
         request.message = message
         request.sent = cycle
@@ -305,6 +312,28 @@ class Model:
         request.address_error = not port.peer.config.admits(request.block)
         port.to_memory.append(request)
         return request
+
+    def _free_tag(self, port, tag, since):
+        """The tag is FREE at the latest from cycle since, as far as the ports show."""
+        port.tags.pop(tag, None)
+        port.free_since[tag] = since
+
+    def _lower_free_tag(self, port, tag, accepted):
+        """A tag below tag that was FREE for two cycles before the request was accepted, if any.
+
+        Requests that a flush took from the packer hold tags that no flit
+        showed until their LINK_RESET is shown, so no tag is judged free for
+        a request accepted while one of those was still held.
+        """
+        port.untracked = [request for request in port.untracked
+                          if request.appeared is None or request.appeared > accepted - 3]
+        if port.untracked:
+            return None
+        for lower in range(tag):
+            since = port.free_since.get(lower, port.free_default)
+            if since is not None and since <= accepted - 2 and lower not in port.tags:
+                return lower
+        return None
 
     def _same_request(self, request, message):
         kind = TYPE_OF_KIND.get(request.kind)
@@ -431,7 +460,7 @@ class Model:
                 request.late = True
                 port.count("LATE_RESPONSE")
                 self.note("late response for %r arrives at %d" % (request, cycle))
-                del port.tags[message.tag]
+                self._free_tag(port, message.tag, cycle + 2)
 
     # the peer's memory
 
@@ -570,7 +599,7 @@ class Model:
                     request.late = True
                     port.count("LATE_RESPONSE")
                     self.note("response for %r arrived at %d, before its TIMEOUT" % (request, arrived[1]))
-                    port.tags.pop(request.tag, None)
+                    self._free_tag(port, request.tag, cycle + 2)
             elif status == LINK_RESET:
                 problem = "LINK_RESET with no flush since it was accepted"
             elif arrived is None:
@@ -581,7 +610,7 @@ class Model:
                 port.count("RESPONSE")
                 problem = self._response_data(request, status, data)
             if not request.timed_out and port.tags.get(request.tag) is request:
-                del port.tags[request.tag]
+                self._free_tag(port, request.tag, cycle)
         if problem:
             self.fail("port %s: %s for %r at cycle %d: %s" % (name, STATUS_NAME[status], request, cycle, problem))
         return request
@@ -635,11 +664,12 @@ class Model:
                 request.reset_due = cycle
         for request in list(port.unsent):
             request.reset_due = cycle
+            port.untracked.append(request)
         port.unsent.clear()
         # quarantined tags are freed, outstanding ones wait for their LINK_RESET
         for tag, request in list(port.tags.items()):
             if request.timed_out:
-                del port.tags[tag]
+                self._free_tag(port, tag, cycle)
         port.stale_tags.update(port.tags)
         for request in port.tags.values():
             if request.status is None:
@@ -662,6 +692,9 @@ class Model:
         port.unsent.clear()
         port.stale_tags.update(port.tags)
         port.tags.clear()
+        port.free_since = {}
+        port.free_default = cycle
+        port.untracked = []
         port.idle_seen = False
         # every request of the peer not yet at memory is gone with the reset or the flush it causes
         for request in port.peer.to_memory:

@@ -201,6 +201,7 @@ def make_model():
     model = Model(bench, 32, 4, 8)
     for port in model.ports.values():
         port.idle_seen = True
+        port.free_default = None
     for port in model.ports.values():
         port.config.write(0x008, 3, 0)
         port.config.write(0x028, 0xFFFFFFFF, 0)
@@ -339,3 +340,13 @@ def test_masked_write_is_sent_as_write_when_full():
     request.mask &= ~1 << (request.first * 64)
     assert request.kind == "WRITE_MASKED"
     assert request.op == OP_WRITE != OP_ATOMIC
+
+
+def test_model_flags_a_tag_above_a_free_one():
+    bench, model = make_model()
+    model.port("A").free_default = -1 << 30
+    send(bench, model, T_READ, 1, 0x10, 0, 1, 10)
+    assert any("while tag 0 was free" in text for text in model.errors)
+    model.errors.clear()
+    send(bench, model, T_READ, 0, 0x10, 1, 1, 11)
+    assert model.errors == []
