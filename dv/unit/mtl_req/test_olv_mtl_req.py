@@ -648,3 +648,72 @@ async def test_reset_midtraffic(dut):
         assert int(dut.s_req_ready.value), "request not taken in the first cycle after reset"
         assert bench.req is None
         await bench.drain()
+
+
+@cocotb.test()
+async def test_limit_zero(dut):
+    """TIMEOUT.LIMIT 0 acts as 1: a request waiting at s_req is answered TIMEOUT in the cycle after the first
+    tick of its wait, and an outstanding tag's TIMEOUT is on m_rsp two cycles after the first tick past its
+    accept cycle, the same as with LIMIT 1, at every phase of the tick."""
+    bench = await new_bench(dut)
+    bench.offer = False
+    bench.answering = False
+    bench.out_rate = 1.0
+    for tick in (6, 1):
+        for limit in (0, 1):
+            bench.tick = tick
+            bench.limit = limit
+            await bench.reset()
+            release = bench.cycle
+            period = bench.tick_cycles()
+            label = "TICK %d, LIMIT %d" % (tick, limit)
+
+            # ticks come every TICK cycles, the first TICK cycles after reset
+            def first_tick(cycle):
+                return release + max(1, -(-(cycle - release) // period)) * period
+
+            async def to_phase(phase):
+                while (bench.cycle - release) % period != phase:
+                    await bench.step()
+
+            # a good request held at s_req by the packer
+            bench.msg_rate = 0.0
+            for phase in range(period):
+                await to_phase(phase)
+                request = bench.req = bench.new_request(bad=False)
+                timeouts = bench.statuses[TIMEOUT]
+                for _ in range(2 * period + 4):
+                    await bench.step()
+                    if bench.req is None:
+                        break
+                assert request.accepted is not None, "%s: request at s_req never answered" % label
+                expected = first_tick(request.presented) + 1
+                assert request.accepted == expected, \
+                    "%s: request presented in cycle %d answered in cycle %d, expected %d" % (
+                        label, request.presented, request.accepted, expected)
+                await bench.step()
+                assert bench.statuses[TIMEOUT] == timeouts + 1, "%s: no TIMEOUT on m_rsp after the wait" % label
+
+            # a request sent at once, whose tag is never answered
+            bench.msg_rate = 1.0
+            for phase in range(period):
+                await to_phase(phase)
+                request = bench.req = bench.new_request(bad=False)
+                await bench.step()
+                assert request.accepted == request.presented and request.tag is not None, \
+                    "%s: request not sent in its first cycle" % label
+                timeouts = bench.statuses[TIMEOUT]
+                for _ in range(2 * period + 6):
+                    await bench.step()
+                    if bench.statuses[TIMEOUT] > timeouts:
+                        break
+                assert bench.statuses[TIMEOUT] == timeouts + 1, "%s: tag %d never timed out" % (label, request.tag)
+                # pending after the tick that brings the age to LIMIT, loaded into the empty register then
+                expected = first_tick(request.accepted + 1) + 2
+                seen = bench.cycle - 1
+                assert seen == expected, "%s: tag %d taken in cycle %d timed out on m_rsp in cycle %d, expected %d" % (
+                    label, request.tag, request.accepted, seen, expected)
+            assert all(state != OUTSTANDING for state in bench.tags.state)
+            await bench.drain()
+            bench.offer = False
+            bench.answering = False
