@@ -842,7 +842,7 @@ Values in parentheses are reset values.
      - ``ID``
      - RO
      - 31:16 block code 0x5250, 15:8 major release (1), 7:0 minor release
-       (0), so release 1.0 reads 0x52500100
+       (1), so release 1.1 reads 0x52500101
    * - 0x004
      - ``CAP``
      - RO

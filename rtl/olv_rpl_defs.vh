@@ -86,7 +86,7 @@
 `define OLV_RPL_A_CNT_REFRESH 12'h0AC
 
 // ID register: block code "RP", release 1.0
-`define OLV_RPL_ID_VALUE 32'h5250_0100
+`define OLV_RPL_ID_VALUE 32'h5250_0101
 
 // interrupt status bits
 `define OLV_RPL_IRQ_W 8

@@ -8,7 +8,7 @@
 
 /* identification */
 #define OLV_RPL_ID                            0x000u
-#define OLV_RPL_ID_RESET                      0x52500100u
+#define OLV_RPL_ID_RESET                      0x52500101u
 
 #define OLV_RPL_CAP                           0x004u
 #define OLV_RPL_CAP_NUM_VC_MASK               0x00000007u
