@@ -583,6 +583,10 @@ class Bench(BenchBase):
             if status & known != state.irq_events & known:
                 raise CheckError("port %s: IRQ_STATUS 0x%x, expected 0x%x in the bits of 0x%x"
                                  % (port.name, status, state.irq_events & known, known))
+            enable = state.config.values[REG_IRQ_ENABLE]
+            if read(port.h["irq"]) != int(bool(status & enable)):
+                raise CheckError("port %s: irq %d with IRQ_STATUS 0x%x and IRQ_ENABLE 0x%x"
+                                 % (port.name, read(port.h["irq"]), status, enable))
 
     async def check_status(self, port, tl_up=1, busy=0):
         value = await self.read(port, REG_STATUS)
