@@ -2,7 +2,7 @@
 
 import cocotb
 
-from mtl_bench import Bench
+from mtl_bench import Bench, read
 from mtl_flit import (
     ADDRESS_ERROR,
     AMO_ADD,
@@ -34,10 +34,15 @@ from mtl_flit import (
 from mtl_model import (
     IRQ_BAD_RESPONSE,
     IRQ_MALFORMED,
+    REG_APERTURE_BASE_HI,
+    REG_APERTURE_BASE_LO,
+    REG_APERTURE_LIMIT_HI,
+    REG_APERTURE_LIMIT_LO,
     REG_COUNTER,
     REG_CTRL,
     REG_IRQ_STATUS,
     REG_STATUS,
+    RW_REGISTERS,
 )
 
 HOLD = 10 ** 6
@@ -543,6 +548,67 @@ async def bad_responses(dut):
     status = await bench.read(a, REG_IRQ_STATUS)
     if not status >> IRQ_BAD_RESPONSE & 1:
         raise CheckError("A's IRQ_STATUS.BAD_RESPONSE clear: 0x%x" % status)
+    await bench.drain()
+    bench.final_checks()
+    await bench.check_counters()
+
+
+@cocotb.test()
+async def enables_and_irq_clear(dut):
+    """After reset the read-write registers hold their reset values and a completer with CPL_ENABLE still 0
+    answers ADDRESS_ERROR inside its aperture; IRQ_STATUS bits clear only where a one is written."""
+    bench = Bench(dut, variant=7)
+    await bench.start()
+    quiet(bench)
+    a, b = bench.a, bench.b
+
+    # reset values, read before any write
+    for address, (reset, _) in sorted(RW_REGISTERS.items()):
+        value = await bench.read(a, address)
+        if value != reset:
+            raise CheckError("port A: register 0x%03x reads 0x%x after reset, expected 0x%x" % (address, value, reset))
+
+    # A's aperture set for B's agents, A's CTRL left at its reset value
+    await bench.program(b)
+    for address, value in ((REG_APERTURE_BASE_LO, b.layout.base & 0xFFFFFFFF),
+                           (REG_APERTURE_BASE_HI, b.layout.base >> 32),
+                           (REG_APERTURE_LIMIT_LO, b.layout.limit & 0xFFFFFFFF),
+                           (REG_APERTURE_LIMIT_HI, b.layout.limit >> 32)):
+        await bench.write(a, address, value)
+    await bench.wait_until(lambda: all(port.side.up for port in bench.ports), 200, "tl_up at both ports")
+    taken = a.memory.taken_total
+    refused = [request_of(b, OP_READ, b.layout.hot[0], lines=2), request_of(b, OP_WRITE, b.layout.hot[1]),
+               request_of(b, OP_ATOMIC, b.layout.hot[2], offset=8)]
+    for request in refused:
+        b.agent.send(request)
+    for request in refused:
+        await expect_status(bench, request, ADDRESS_ERROR, 100, "B's request before A's completer is enabled")
+    if a.memory.taken_total != taken:
+        raise CheckError("A's memory took %d requests before its completer was enabled"
+                         % (a.memory.taken_total - taken))
+    await bench.program(a)
+    served = request_of(b, OP_READ, b.layout.hot[0], lines=2)
+    b.agent.send(served)
+    await expect_status(bench, served, OK, 100, "B's read once A's completer is enabled")
+
+    # a bad response and a malformed message set two bits of A's IRQ_STATUS
+    injector = Injector(bench)
+    injector.send(a, VC_RSP, [message(T_WRITE_DONE, bench.num_tags - 1)], 0, bad_responses=1)
+    injector.send(a, VC_REQ, [5 | 3 << 4], 1)
+    await bench.wait_until(lambda: not bench.link.owed(), 100, "the injected flits taken by A")
+    await bench.cycles(10)
+
+    async def check_irq(expected, what):
+        status = await bench.read(a, REG_IRQ_STATUS)
+        if status != expected:
+            raise CheckError("A's IRQ_STATUS reads 0x%x %s, expected 0x%x" % (status, what, expected))
+        if read(a.h["irq"]) != int(expected != 0):
+            raise CheckError("A's irq %d with IRQ_STATUS 0x%x and every bit enabled" % (read(a.h["irq"]), status))
+
+    await check_irq(1 << IRQ_MALFORMED | 1 << IRQ_BAD_RESPONSE, "after the injected flits")
+    for written, expected in ((1 << IRQ_MALFORMED, 1 << IRQ_BAD_RESPONSE), (0, 1 << IRQ_BAD_RESPONSE), (0xF, 0)):
+        await bench.write(a, REG_IRQ_STATUS, written)
+        await check_irq(expected, "after writing 0x%x" % written)
     await bench.drain()
     bench.final_checks()
     await bench.check_counters()
