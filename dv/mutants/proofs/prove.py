@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Equivalence of a planted fault against the original unit: an unbounded sby
-proof of a miter for Olivares-LPM rows, an eqy run for Olivares-RPL rows."""
+proof of a miter for Olivares-LPM rows, an eqy run for Olivares-RPL and
+Olivares-MTL rows."""
 
 import argparse
 import os
@@ -103,16 +104,22 @@ def miter(module, params, found, qualified, assumed):
 # both sides and sees its reset differ.
 RPL_MITER = {"m63"}
 
-# Olivares-RPL: gold and gate units read with the RAM wrappers as black
-# boxes, so the proof covers the unit's logic and the RAM's inputs.
+# Gold and gate units read with the RAM wrappers and clock gates as black
+# boxes, so the proof covers the unit's logic and the inputs of those cells.
+# The clock gates hold a latch, which eqy would otherwise have to match.
+LIBRARY = {
+    "rpl": ("olv_rpl_ram_1p.v", "olv_rpl_ram_1r1w.v", "olv_rpl_clock_gate.v", "olv_rpl_crc.v"),
+    "mtl": ("olv_mtl_clock_gate.v",),
+}
+
 EQY_JOB = """[gold]
 read_verilog -I{rtl} {gold}
-read_verilog -lib {rtl}/olv_rpl_ram_1p.v {rtl}/olv_rpl_ram_1r1w.v {rtl}/olv_rpl_clock_gate.v {rtl}/olv_rpl_crc.v
+read_verilog -lib {library}
 prep -top {module}
 
 [gate]
 read_verilog -I{rtl} {gate}
-read_verilog -lib {rtl}/olv_rpl_ram_1p.v {rtl}/olv_rpl_ram_1r1w.v {rtl}/olv_rpl_clock_gate.v {rtl}/olv_rpl_crc.v
+read_verilog -lib {library}
 prep -top {module}
 
 [strategy simple]
@@ -122,9 +129,11 @@ depth 2
 
 
 def prove_eqy(row, work, original, planted_path, module, jobs):
+    rtl = os.path.join(ROOT, "rtl")
+    library = " ".join(os.path.join(rtl, name) for name in LIBRARY[module.split("_")[1]])
     job = os.path.join(work, row["id"] + ".eqy")
     with open(job, "w") as handle:
-        handle.write(EQY_JOB.format(rtl=os.path.join(ROOT, "rtl"), gold=os.path.abspath(original),
+        handle.write(EQY_JOB.format(rtl=rtl, library=library, gold=os.path.abspath(original),
                                     gate=os.path.abspath(planted_path), module=module))
     result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", os.path.join(work, "eqy"), job],
                             cwd=work, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
@@ -157,7 +166,7 @@ def main():
         planted = handle.read()
     if planted == text:
         sys.exit("%s: fault not planted" % row["id"])
-    if module.startswith("olv_rpl") and row["id"] not in RPL_MITER:
+    if module.startswith(("olv_rpl", "olv_mtl")) and row["id"] not in RPL_MITER:
         sys.exit(prove_eqy(row, work, original, copy, module, args.jobs))
     with open(os.path.join(work, "mutant.v"), "w") as handle:
         handle.write(re.sub(r"\bmodule %s\b" % module, "module %s_mutant" % module, planted, count=1))
