@@ -50,6 +50,7 @@ class Bench:
         # transfer of the VC, a flush or a reset
         self.ready = [0] * self.num_vc
         self.free = [True] * self.num_vc
+        self.rule_kept = True
         # waits against the bound, and stalls of a waiting head
         self.since = [None] * self.num_vc
         self.longest = [0] * self.num_vc
@@ -167,7 +168,7 @@ class Bench:
         dut = self.dut
         ready = list(ready) if ready is not None else list(self.ready)
         for vc in range(self.num_vc):
-            assert ready[vc] or self.free[vc] or not self.ready[vc], \
+            assert ready[vc] or self.free[vc] or not self.ready[vc] or not self.rule_kept, \
                 "cycle %d: bench dropped the ready of VC %d without a transfer" % (self.cycle, vc)
         await FallingEdge(dut.clk)
         if write is not None:
@@ -231,11 +232,11 @@ class Bench:
             assert self.since[done] is not None, "%s: VC %d transferred without a waiting head" % (label, done)
             wait = self.cycle - self.since[done]
             self.longest[done] = max(self.longest[done], wait)
-            assert wait <= self.bound, "%s: VC %d transferred %d cycles after its head waited ready, bound %d" % (
+            assert wait <= self.bound or not self.rule_kept, "%s: VC %d transferred %d cycles after its head waited ready, bound %d" % (
                 label, done, wait, self.bound)
             self.since[done] = None
         for vc in range(self.num_vc):
-            assert self.since[vc] is None or self.cycle - self.since[vc] < self.bound, \
+            assert self.since[vc] is None or self.cycle - self.since[vc] < self.bound or not self.rule_kept, \
                 "%s: VC %d has waited past the bound of %d cycles" % (label, vc, self.bound)
         self.ready = ready
         self.free = [bool(flush) or done == vc for vc in range(self.num_vc)]
@@ -529,3 +530,33 @@ async def test_flush(dut):
         await bench.step(write=bench.take_pending(vc))
     await bench.drain(32)
     dut._log.info("12 flushes, %d cycles checked", bench.checks)
+
+
+@cocotb.test()
+async def test_rule_broken(dut):
+    """Consumers that break the rule, with random readys and readys alternating out of phase: every payload
+    is still delivered once and in order, and only the bound is void."""
+    bench = await new_bench(dut)
+    rng = bench.rng
+    bench.rule_kept = False
+    for epoch in range(8):
+        await bench.set_sizes([bench.depth // bench.num_vc] * bench.num_vc)
+        alternate = epoch % 2 == 1
+        for _ in range(400):
+            for vc in range(bench.num_vc):
+                if bench.has_credit(vc) and rng.random() < 0.7:
+                    bench.send(vc)
+            loaded = [vc for vc in range(bench.num_vc) if bench.pending[vc]]
+            write = bench.take_pending(rng.choice(loaded)) if loaded else None
+            if alternate:
+                ready = [(bench.cycle + vc) & 1 for vc in range(bench.num_vc)]
+            else:
+                ready = [int(rng.random() < 0.3) for _ in range(bench.num_vc)]
+            await bench.step(write=write, ready=ready)
+        await bench.drain(4 * bench.depth)
+        assert bench.model.empty
+    bench.rule_kept = True
+    dut._log.info("rule broken: %d transfers %s, longest waits %s against a bound of %d", sum(bench.transfers),
+                  bench.transfers, bench.longest, bench.bound)
+    for vc in range(bench.num_vc):
+        assert bench.transfers[vc] > 100, "VC %d moved only %d payloads" % (vc, bench.transfers[vc])
