@@ -4,9 +4,9 @@
 
 // APB3 slave with the enables, the completer aperture, the timeout and packer
 // settings, status, interrupts and the event counters. Every access completes
-// in its access phase, and read data is a plain mux of the registers. The
-// counters add their events in the same cycle, so a read always shows every
-// event up to the cycle before.
+// in its access phase, and read data is a plain mux of the registers. Events
+// are registered on the way in, so a counter or an IRQ_STATUS bit moves one
+// cycle after its event reaches the file, and the units' late paths end here.
 
 module olv_mtl_regs #(
     parameter NUM_TAGS  = 256,
@@ -183,16 +183,30 @@ module olv_mtl_regs #(
   assign cfg_limit     = limit_ticks_reg;
   assign cfg_pack_wait = pack_wait_reg;
 
+  // events in
+  reg [`OLV_MTL_NUM_CNT-1:0] event_reg;
+  reg [ `OLV_MTL_NUM_VC-1:0] malformed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_reg     <= {`OLV_MTL_NUM_CNT{1'b0}};
+      malformed_reg <= {`OLV_MTL_NUM_VC{1'b0}};
+    end else begin
+      event_reg     <= events;
+      malformed_reg <= malformed;
+    end
+  end
+
   // interrupts
   wire [IRQ_W-1:0] irq_event;
   reg  [IRQ_W-1:0] irq_status_reg;
   reg  [IRQ_W-1:0] irq_status_next;
   reg  [IRQ_W-1:0] irq_enable_reg;
 
-  assign irq_event[`OLV_MTL_IRQ_TIMEOUT] = events[`OLV_MTL_E_TIMEOUT];
-  assign irq_event[`OLV_MTL_IRQ_BAD_RESPONSE] = events[`OLV_MTL_E_BAD_RESPONSE];
-  assign irq_event[`OLV_MTL_IRQ_MALFORMED] = events[`OLV_MTL_E_MALFORMED];
-  assign irq_event[`OLV_MTL_IRQ_FLUSH] = events[`OLV_MTL_E_FLUSH];
+  assign irq_event[`OLV_MTL_IRQ_TIMEOUT] = event_reg[`OLV_MTL_E_TIMEOUT];
+  assign irq_event[`OLV_MTL_IRQ_BAD_RESPONSE] = event_reg[`OLV_MTL_E_BAD_RESPONSE];
+  assign irq_event[`OLV_MTL_IRQ_MALFORMED] = event_reg[`OLV_MTL_E_MALFORMED];
+  assign irq_event[`OLV_MTL_IRQ_FLUSH] = event_reg[`OLV_MTL_E_FLUSH];
 
   // a new event beats a clear of the same bit
   always @(*) begin
@@ -231,9 +245,9 @@ module olv_mtl_regs #(
 
   always @(*) begin
     for (counter = 0; counter < NUM_CNT; counter = counter + 1) begin
-      count_step[counter*2+:2] = {1'b0, events[counter]};
+      count_step[counter*2+:2] = {1'b0, event_reg[counter]};
       if (counter == `OLV_MTL_E_MALFORMED) begin
-        count_step[counter*2+:2] = {1'b0, malformed[0]} + {1'b0, malformed[1]};
+        count_step[counter*2+:2] = {1'b0, malformed_reg[0]} + {1'b0, malformed_reg[1]};
       end
       count_clear[counter] = write && addr == counter_addr(counter[9:0]);
       count_sum = {1'b0, count_reg[counter*CNT_W+:CNT_W]} + {{(CNT_W - 1) {1'b0}}, count_step[counter*2+:2]};

@@ -228,7 +228,7 @@ bind olv_mtl_regs olv_mtl_regs_checker u_olv_mtl_regs_checker (
     .irq          (irq),
     .irq_status   (irq_status_reg),
     .irq_enable   (irq_enable_reg),
-    .events       (events),
-    .malformed    (malformed),
+    .events       (event_reg),
+    .malformed    (malformed_reg),
     .counts       (count_reg)
 );
