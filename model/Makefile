@@ -1,7 +1,7 @@
 # Murphi models of the link protocol
 
 BUILD ?= ../build/spec
-MODELS := width l1 train rpl mtl_issue
+MODELS := width l1 train rpl mtl_issue mtl
 LIMIT := 300
 
 RUMUR ?= rumur
@@ -10,13 +10,20 @@ CFLAGS := -O2 -mcx16
 
 BINS := $(addprefix $(BUILD)/,$(addsuffix .bin,$(MODELS)))
 
-# Copies with one rule of an Olivares-MTL model turned off, each with the
-# error it must report: model:constant and the message
-FAILING := mtl_issue:LOAD_DROPS_RETIRE mtl_issue:LOAD_SEES_ISSUE \
-           mtl_issue:MEM_IDLE_RULE
-ERROR_mtl_issue_LOAD_DROPS_RETIRE := conflict bit of a free entry
-ERROR_mtl_issue_LOAD_SEES_ISSUE := conflict bit missing in the issue stage
-ERROR_mtl_issue_MEM_IDLE_RULE := response of a request from before the reset taken
+# Copies of the Olivares-MTL models with other constants, as
+# name:model:edits. EXPECT_name is the error a copy must report, or pass.
+COPIES := issue_no_retire_drop:mtl_issue:LOAD_DROPS_RETIRE=false \
+          issue_no_issue_compare:mtl_issue:LOAD_SEES_ISSUE=false \
+          issue_no_mem_idle:mtl_issue:MEM_IDLE_RULE=false \
+          mtl_order:mtl:REQS=2,NTAG=2,TIMEOUTS=0,FLUSHES=0,RESETS=0 \
+          mtl_m1:mtl:REQS=3,REQS_B=3,NTAG=3,SCRIPT=true,TIMEOUTS=0,FLUSHES=0,RESETS=0 \
+          mtl_m1_one_credit:mtl:REQS=3,REQS_B=3,NTAG=3,SCRIPT=true,TIMEOUTS=0,FLUSHES=0,RESETS=0,TWO_CREDIT_RULE=false
+EXPECT_issue_no_retire_drop := conflict bit of a free entry
+EXPECT_issue_no_issue_compare := conflict bit missing in the issue stage
+EXPECT_issue_no_mem_idle := response of a request from before the reset taken
+EXPECT_mtl_order := pass
+EXPECT_mtl_m1 := pass
+EXPECT_mtl_m1_one_credit := deadlock
 
 # The Olivares-MTL models are held to their limit on one thread.
 $(BUILD)/mtl%.c: THREADS := --threads 1
@@ -37,25 +44,37 @@ all: $(BINS)
 	    status=1; \
 	  fi; \
 	done; \
-	$(foreach v,$(FAILING),$(call failing,$(word 1,$(subst :, ,$(v))),$(word 2,$(subst :, ,$(v))));) \
+	$(foreach c,$(COPIES),$(call copy,$(word 1,$(subst :, ,$(c))),$(word 2,$(subst :, ,$(c))),$(subst $(comma), ,$(word 3,$(subst :, ,$(c)))))) \
 	exit $$status
 
-# A copy passes when it builds, ends inside the limit and reports the
-# error expected of it.
-define failing
-copy=$(BUILD)/$(1)_no_$(2); \
-if [ "$$(grep -c '^  $(2): true;' $(1).m)" != 1 ]; then \
-  echo "$(1) without $(2): FAIL, no single line for $(2)"; status=1; \
-elif ! sed 's/^  $(2): true;/  $(2): false;/' $(1).m > $$copy.m \
-     || ! $(RUMUR) --threads 1 --deadlock-detection stuck --output $$copy.c $$copy.m > $$copy.rumur 2>&1 \
-     || ! $(CC) $(CFLAGS) -o $$copy.bin $$copy.c -lpthread; then \
-  echo "$(1) without $(2): FAIL, copy does not build"; status=1; \
-elif timeout $(LIMIT) $$copy.bin > $$copy.log 2>&1; \
-     grep -A2 'error trace for' $$copy.log | grep -q '$(ERROR_$(1)_$(2))'; then \
-  echo "$(1) without $(2): fails as expected, $(ERROR_$(1)_$(2))"; \
+comma := ,
+
+# A copy passes when it builds, ends inside the limit and reports what is
+# expected of it. Each edit must hit exactly one line of the model.
+define copy
+copy=$(BUILD)/$(1); \
+if ! cp $(2).m $$copy.m; then status=1; fi; \
+for edit in $(3); do \
+  name=$${edit%%=*}; value=$${edit#*=}; \
+  if [ "$$(grep -c "^  $$name: .*;" $$copy.m)" != 1 ]; then \
+    echo "$(1): FAIL, no single line for $$name"; status=1; \
+  fi; \
+  sed -i "s/^  $$name: .*;/  $$name: $$value;/" $$copy.m; \
+done; \
+if ! $(RUMUR) --threads 1 --deadlock-detection stuck --output $$copy.c $$copy.m > $$copy.rumur 2>&1 \
+   || ! $(CC) $(CFLAGS) -o $$copy.bin $$copy.c -lpthread; then \
+  echo "$(1): FAIL, copy does not build"; status=1; \
 else \
-  echo "$(1) without $(2): FAIL, expected \"$(ERROR_$(1)_$(2))\", see $$copy.log"; status=1; \
-fi
+  timeout $(LIMIT) $$copy.bin > $$copy.log 2>&1; \
+  states=$$(grep -A2 'State Space Explored' $$copy.log | tail -1 | sed 's/^[[:space:]]*//'); \
+  if [ "$(EXPECT_$(1))" = pass ] && grep -q "No error found" $$copy.log; then \
+    echo "$(1) ($(3)): pass, $$states"; \
+  elif [ "$(EXPECT_$(1))" != pass ] && grep -A2 'error trace for' $$copy.log | grep -q '$(EXPECT_$(1))'; then \
+    echo "$(1) ($(3)): fails as expected, $(EXPECT_$(1)), $$states"; \
+  else \
+    echo "$(1) ($(3)): FAIL, expected $(EXPECT_$(1)), see $$copy.log"; status=1; \
+  fi; \
+fi;
 endef
 
 $(BUILD)/%.c: %.m | $(BUILD)
