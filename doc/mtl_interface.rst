@@ -1010,3 +1010,83 @@ Latency, throughput and bounds
        ``CPL_DEPTH`` cycles
    * - Local responses after ``tl_flushed``, with ``m_rsp_ready`` high
      - every LINK_RESET within 2 × ``NUM_TAGS`` + 4 cycles
+
+Model-checked cases
+-------------------
+
+Two Murphi models run under ``make model``, each on one thread within the
+five-minute limit. Both passed on the run recorded here, with the state
+counts below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Sizes
+     - Result
+   * - ``mtl_issue``
+     - two entries, one block of two lines, reads and writes, ordered or
+       not, inside the aperture or not, one flush, one reset
+     - pass, 251,902 states
+   * - ``mtl``
+     - one request and one tag per port, one completion timeout, one flush
+       of both ends, one reset of one port
+     - pass, 394,592 states
+   * - ``mtl_order``
+     - port A sends two requests of any kind, block and order, port B one,
+       no faults
+     - pass, 691,172 states
+   * - ``mtl_m1``
+     - each port sends READ, READ and WRITE to the other, three tags, one
+       credit per VC, one completer entry
+     - pass, 19,041 states
+
+The issue model steps the completer one cycle at a time with its entry
+table, the conflict vector loaded with the head, the fence, memory
+responses in any order, orphans and the reset rule. It checks that two
+conflicting requests are never at memory together, that an ordered
+request is alone there, that requests leave in arrival order, that the
+entry table agrees with the memory, that ``m_mem_req`` is never withdrawn
+and that the pipeline can always drain. The protocol model joins two
+ports over both VCs with one credit each, one receive register per VC and
+the shared data field. It checks every memory access against the earlier
+requests of its port (same-block order for writes and atomics, and
+fences), the value each read and atomic returns against the last earlier
+write, exactly one response per request, that no message arrives in a
+state that does not expect it, and that traffic can always drain.
+
+The models leave out several messages per flit and the send policy, lanes
+and masked writes, the aperture in the protocol model, memory errors,
+LINK_DOWN, BAD_REQUEST, the timeout at ``s_req``, the false conflicts of
+the 12-bit block match, and the replay layer's latency. The protocol model
+has one completer entry per port, so reads passing reads and the fence
+between requests at memory are checked only in the issue model. Faults and
+two-way traffic with more than one request per port are too many states
+for one run, so they are checked in separate runs.
+
+Rules the models showed to be needed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each rule below is turned off in a copy of its model, and ``make model``
+expects that copy to fail.
+
+* The two-credit rule. Without it the ``mtl_m1`` case deadlocks in 5,033
+  states: each port has a READ of the other at its completer, a second
+  request in the other's receive register and a WRITE holding its data
+  field on VC 0 with no credit left, so no READ_DATA can be packed.
+* The conflict vector loaded with the head leaves out the entry whose
+  memory response is taken in that cycle. Otherwise its bit stays set
+  after the entry is free, and the request waits for ever.
+* The conflict vector loaded with the head includes the request issuing in
+  that cycle. Otherwise the two can be at memory together.
+* The ``mem_idle`` rule. Without it a memory response to a request from
+  before the reset is taken for the new request in the same entry.
+
+The models also fix these points, which the rest of this specification
+states: a request presented on ``m_mem_req`` when ``tl_flushed`` pulses
+stays and is issued as an orphan, and any other staged request is dropped;
+an ADDRESS_ERROR answer waits for no conflict, fence or free entry, and
+takes turns with memory responses. Two points are the models' own choice,
+and the completer must follow them: a memory response of an orphan, and
+any memory response in the cycle ``tl_flushed`` pulses, is taken without
+room in the packer and dropped; nothing is issued in the cycle of a reset.
