@@ -1090,3 +1090,17 @@ takes turns with memory responses. Two points are the models' own choice,
 and the completer must follow them: a memory response of an orphan, and
 any memory response in the cycle ``tl_flushed`` pulses, is taken without
 room in the packer and dropped; nothing is issued in the cycle of a reset.
+
+Each rule has a test that would fail without it. The two-credit rule is
+exercised by ``test_mtl_review`` (``m1_single_credits``, one or two credits
+granted at random with both ports reading and writing each other) and by
+the packer's unit bench (``test_credit_starved_vc``). The two conflict
+vector rules and the ``mem_idle`` rule are ``test_mtl_model_cases``
+(``entry_freed_in_the_load_cycle``, ``conflict_with_the_issuing_request``,
+``stale_response_after_reset``) at the ports of the pair, and the
+completer's unit bench (``test_model_retire_in_load_cycle``,
+``test_model_head_meets_issue``, ``test_model_stale_response_after_reset``).
+The flush with a request presented to memory is ``test_flush_presented`` of
+that bench and ``test_mtl_flush`` at the pair, and the turns of an
+ADDRESS_ERROR answer with memory responses are ``test_address_errors`` of
+the completer's bench.
