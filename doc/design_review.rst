@@ -302,7 +302,9 @@ schedule, the NAK rules, replay merging and the retry count), so it was
 reviewed again by a second reviewer with no part in it, working from the
 requirements, the plan and the specification alone. Rows R8 to R16 are that
 review's findings, fixed in the specification and the RTL.
-Row R17 was found later by a formal proof, with no fix yet.
+Row R17 was found later by a formal proof and fixed in release 1.1, whose
+receive rule was reviewed with the Olivares-MTL plan (section Olivares-MTL
+below).
 
 The Murphi model of the protocol is run by ``make model``. Top-level tests
 run on the pair bench (two layers joined through a flit-channel model), and
@@ -500,7 +502,88 @@ unit benches are named by their folder.
        payload then waits for its next ready. At ``NUM_VC`` 3 and 4 runs by
        hand found waits beyond 62 and 100 cycles.
      - medium
-     - None yet. The bound stays as specified and the miss is a known
-       issue. 23 cycles is proved the worst case of the shipped build.
-     - ``make formal`` (``rpl_rxbuf_progress``, failing and marked known,
-       and ``rpl_rxbuf_bound``).
+     - Release 1.1 replaces the hold and the passed-over mask with a rule on
+       the consumer (a ready, once high, stays high until a payload of its
+       VC transfers) and an immediate switch to a VC with a valid head and
+       ready high, round robin among those. A VC with a valid head and
+       ready high transfers within max(``NUM_VC`` − 1, 1) cycles.
+     - ``make formal`` (``rpl_rxbuf_bound_vc1`` to ``_vc4`` and
+       ``rpl_rxbuf_order_vc1`` to ``_vc4``, unbounded), ``test_rpl_wait``
+       on ``NUM_VC`` 1 to 4, ``test_rpl_review`` (R2 and R17 ready
+       patterns), the consumer rule asserted on the port in every run.
+
+Olivares-MTL
+------------
+
+The Olivares-MTL plan, with the replay layer's new receive rule, was
+reviewed before design work by a reviewer who had no part in it, with the
+requirements, the plan and the replay layer's architecture. Rows M1 to M4
+are the findings, each fixed in the plan before the units were designed.
+Row M1 also added the two-credit level to Olivares-RPL release 1.1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - M1
+     - With one VC 0 credit left, flit F1 (a WRITE) is sent in cycle t while
+       ``tx_credit[0]`` still reads high, so a second WRITE opens the next
+       VC 0 flit in t and takes the shared data field. From t+1 there is no
+       credit, READ_DATA can't be packed, the completer fills and VC 0
+       stops draining. With both ports reading and writing each other, each
+       waits on the other.
+     - high
+     - Olivares-RPL exports ``tx_credit_two`` per VC. The data field is
+       taken in a cycle a flit of that VC is sent only on that level. A
+       header-only flit without credit waits in its own VC's slots.
+     - ``make model`` (``mtl_m1``, and its copy without the rule, which
+       deadlocks), ``test_mtl_review`` (``m1_single_credits``), packer unit
+       bench (``test_credit_starved_vc``), ``test_mtl_perf`` (97 % one way),
+       ``test_rpl_credit_two`` and ``make formal`` (``rpl_link_prove``) for
+       the level itself.
+   * - M2
+     - Two peers send ATOMIC ADD of 1 to one address through two ports of a
+       die. Both completers read 7 and write 8, so an increment is lost and
+       two CAS lock attempts both succeed. An ordered write could also land
+       between an atomic's read and its write-back.
+     - high
+     - Atomics go to the memory port as one request with operation, size
+       and operands, and the old value comes back. The memory performs
+       them where every port and local agent meet. An atomic counts as a
+       write for conflicts and fences.
+     - ``test_mtl_review`` (``m2_atomic_contention``: ADD from the peer and
+       from a second port's completer driven by the bench, every old value
+       against a serial order), ``test_mtl_traffic`` (every operation and
+       size).
+   * - M3
+     - A port is reset alone. The memory is not reset, so a read issued
+       before the reset returns with an entry number after the link is
+       back and is taken as the answer to the new request in that entry. A
+       stale write could also land after a newer one.
+     - high
+     - ``mem_idle`` input. After reset the completer issues nothing and
+       drops every memory response until it has seen ``mem_idle`` high.
+       The local agents' record of outstanding requests is reset with the
+       layer.
+     - ``make model`` (``mtl`` and ``mtl_issue``, and copies without the
+       rule, which fail), ``test_mtl_reset``, ``test_mtl_review``
+       (``m3_port_reset``), ``test_mtl_model_cases``
+       (``stale_response_after_reset``), completer unit bench
+       (``test_mem_idle_after_reset``).
+   * - M4
+     - A reads from B while B writes to A. A's VC 0 flit holds one READ and
+       its VC 1 flit one WRITE_DONE, each header-only flit yields to the
+       other, and nothing goes until ``PACK_WAIT`` expires, so request
+       latency becomes 5 cycles on an idle link.
+     - medium
+     - A part-filled header-only flit yields only to a flit that can go
+       now (with data, or full). Between two part-filled header-only flits
+       the older goes at once.
+     - Packer unit bench (``test_read_and_write_done``), ``test_mtl_review``
+       (``m4_header_flits_do_not_wait``), ``test_mtl_perf``
+       (``latency_idle``).
