@@ -121,8 +121,14 @@ The model follows each request through these steps:
        every request outstanding at a flush, read data and old value
        exactly as sent
 
-The model also follows the tags (a quarantined tag is not reused until its
-late response or a flush) and predicts the counters and interrupt bits. A
+The model also follows the tags. A tag is judged free from the cycle its
+request's response is shown on ``m_rsp``, its late response arrives or a
+flush frees it, and a request must take the lowest tag that has been free
+for two cycles before it was accepted. A quarantined tag is not reused until
+its late response or a flush. A response that the register loads in the
+cycle of a flush is shown in the next cycle, and the model accepts its
+status there, a TIMEOUT included, with the tag freed by the flush. The
+model predicts the counters, the interrupt bits and the ``irq`` level. A
 counter that a flush or reset leaves open in the specification (for
 example a response message dropped from the packer) is compared only in
 runs without one. A request with no response long after every timeout
@@ -139,9 +145,9 @@ Tests
      - Checks
    * - ``test_mtl_traffic``
      - Random traffic both ways in phases of random rates, latencies,
-       credits and stalls: clean with memory errors and ADDRESS_ERROR, with
-       one or two credits per VC, with flush episodes and malformed flits,
-       and with a short timeout against slow memories
+       credits and stalls: clean with memory errors, ADDRESS_ERROR and
+       malformed flits, with one or two credits per VC, with flush episodes,
+       with a short timeout against slow memories, and all of these at once
    * - ``test_mtl_review``
      - Rows M1 to M4 of the design review: single credits with both ports
        reading and writing each other, ATOMIC ADD contention on two words

@@ -607,8 +607,8 @@ class Bench(BenchBase):
                           {key: value for key, value in state.statuses.items() if value}, port.flits[0],
                           port.data_flits[0], port.flits[1], port.data_flits[1], port.memory.taken_total,
                           port.memory.side_atomics)
-        self.log.info("ordering pairs checked at memory: %d, requests lost in flushes: %d",
-                      self.model.orders_checked, self.model.lost_requests)
+        self.log.info("ordering pairs checked at memory: %d, requests lost in flushes: %d, TIMEOUTs loaded in a "
+                      "flush cycle: %d", self.model.orders_checked, self.model.lost_requests, self.model.edge_timeouts)
         for name in sorted(self.covered):
             self.log.info("cover %s: %d", name, self.covered[name])
 

@@ -216,6 +216,7 @@ class Model:
         self.sequence = 0
         self.rsp_slack = 4 * num_tags + 400
         self.orders_checked = 0
+        self.edge_timeouts = 0
         self.lost_requests = 0
 
     def port(self, name):
@@ -585,7 +586,10 @@ class Model:
                 problem = "request neither sent nor due a local answer"
         else:
             arrived = request.arrived
-            if request.reset_due is not None:
+            # A response loaded in the cycle of the flush is shown in the next one, and the flush
+            # frees its tag even when it is a TIMEOUT.
+            edge = request.reset_due is not None and cycle == request.reset_due + 1 and status != LINK_RESET
+            if request.reset_due is not None and not edge:
                 if status != LINK_RESET:
                     problem = "a flush at cycle %d left it outstanding, expected LINK_RESET" % request.reset_due
             elif status == TIMEOUT:
@@ -594,7 +598,11 @@ class Model:
                     problem = "TIMEOUT after %d cycles, before %d ticks of %d" % (age, config.ticks - 1, config.tick)
                 request.timed_out = True
                 port.count("TIMEOUT", IRQ_TIMEOUT)
-                if arrived is not None:
+                if edge:
+                    self.note("TIMEOUT for %r loaded in the cycle of the flush" % request)
+                    self.edge_timeouts += 1
+                    self._free_tag(port, request.tag, cycle + 1)
+                elif arrived is not None:
                     # its response message lost the race and is dropped as late
                     request.late = True
                     port.count("LATE_RESPONSE")
@@ -666,11 +674,12 @@ class Model:
             request.reset_due = cycle
             port.untracked.append(request)
         port.unsent.clear()
-        # quarantined tags are freed, outstanding ones wait for their LINK_RESET
+        # Quarantined tags are freed and outstanding ones wait for their LINK_RESET. The peer may
+        # still answer any of them before its own flush, which the link then drops.
+        port.stale_tags.update(port.tags)
         for tag, request in list(port.tags.items()):
             if request.timed_out:
                 self._free_tag(port, tag, cycle)
-        port.stale_tags.update(port.tags)
         for request in port.tags.values():
             if request.status is None:
                 request.completion = request.completion or ("flushed", cycle)

@@ -130,3 +130,28 @@ async def random_timeouts(dut):
                        state.counts["LATE_RESPONSE"])
     if not any(bench.model.port(port.name).counts["TIMEOUT"] for port in bench.ports):
         raise CheckError("no request timed out")
+
+
+@cocotb.test()
+async def random_mixed(dut):
+    """Flushes, a short timeout, slow memories, malformed flits and small credits in one run."""
+    bench = await make_bench(dut, variant=5, settings={"tick": 32, "ticks": 3})
+    rng = bench.rng
+    for episode in range(4):
+        shuffle_conditions(bench)
+        bench.link.set_credits([rng.randint(1, 4), rng.randint(1, 4)])
+        for port in bench.ports:
+            port.memory.long_latency = (40, 90)
+            port.memory.long_rate = 0.1
+        inject_malformed(bench, rng.randint(1, 4))
+        await bench.cycles(rng.randint(200, 500))
+        bench.flush()
+        await bench.wait_until(lambda: all(side.up for side in bench.link.sides), 300, "tl_up after the flush")
+    await bench.cycles(200)
+    await bench.drain(limit=6000)
+    bench.final_checks()
+    check_moved(bench, 10)
+    await bench.check_counters()
+    # every tag FREE again, including one whose TIMEOUT was taken in the cycle of a flush
+    for port in bench.ports:
+        await bench.check_status(port)
