@@ -150,7 +150,8 @@ Tests
        with a short timeout against slow memories, and all of these at once
    * - ``test_mtl_review``
      - Rows M1 to M4 of the design review: single credits with both ports
-       reading and writing each other, ATOMIC ADD contention on two words
+       reading and writing each other, one-way writes at a flit a cycle on
+       three credits per VC returned in three cycles, ATOMIC ADD contention on two words
        from the peer and a side agent (old values must form a serial
        order and no addition may be lost), each port reset alone in
        mid-traffic with an APB read and a request in the first cycle after
@@ -200,6 +201,10 @@ ONLY=test_mtl_perf_mtl_s1``.
        ``s_mem_rsp``, one way
      - 1
      - 1.000 on each
+   * - One-way writes on three credits per VC returned in three cycles
+       (``make test ONLY=test_mtl_review``)
+     - 97 %, a flit a cycle
+     - 100.0 %, 1.00
    * - ``s_req`` handshake to ``s_tx_valid``
      - 1 cycle
      - 1 cycle

@@ -5,6 +5,7 @@ import cocotb
 from mtl_bench import Bench
 from mtl_flit import AMO_ADD, LINK_DOWN, OK, OP_ATOMIC, VC_REQ, VC_RSP, CheckError
 from mtl_model import ID_VALUE
+from test_mtl_perf import ONE_WAY_TARGET, WINDOW, check_streams, fast_bench, finish, measure, stream
 
 
 async def make_bench(dut, variant, credits=None):
@@ -219,3 +220,23 @@ async def m4_header_flits_do_not_wait(dut):
     if not collisions or not blocked_reads:
         raise CheckError("the case was not reached: %d collisions, %d READs with VC 1 blocked"
                          % (collisions, blocked_reads))
+
+
+@cocotb.test()
+async def m1_back_to_back_on_few_credits(dut):
+    """One-way writes with three credits a VC coming back in three cycles: a write flit in every cycle.
+
+    Three credits cover the loop (taken, delivered and consumed a cycle
+    later, returned a cycle after that), so the replay layer can take a flit
+    every cycle, and the packer must use tx_credit_two to keep up.
+    """
+    bench = await fast_bench(dut, 5)
+    bench.link.set_credits([3, 3])
+    bench.link.return_delay = (1, 1)
+    stream(bench, bench.a, "write")
+    shares = await measure(bench)
+    await finish(bench)
+    check_streams(shares, (("A", "s_req"), ("B", "m_mem_req")))
+    share, per_cycle, _ = shares["A"]
+    if per_cycle < (WINDOW - 2) / WINDOW or share < ONE_WAY_TARGET:
+        raise CheckError("writes on three credits: %.2f flits a cycle, %.1f %% with data" % (per_cycle, 100 * share))
