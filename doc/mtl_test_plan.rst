@@ -43,7 +43,9 @@ back to the sender a random delay after the receiving layer takes the
 payload. ``tx_credit`` and ``tx_credit_two`` are read from the credit count
 at the start of the cycle, so ``tx_credit`` is still high in the cycle the
 last credit is used. Tests set the region size per VC, down to one credit,
-and can change it while traffic runs. ``s_tx_ready`` is high for the VC on
+and can change it while traffic runs. A smaller region takes effect by
+keeping back credits as they come back, because a credit once granted is
+only ever used by a payload. ``s_tx_ready`` is high for the VC on
 ``s_tx_vc`` when the side is up, the VC has a credit and a random stall
 does not hold it. It never looks at ``s_tx_valid``.
 
@@ -60,7 +62,8 @@ A flush episode has its cause at one side in cycle *F*. A payload may still
 transfer in *F*. From *F* + 1 that side's ``tl_up`` is low and
 ``tl_flushed`` pulses, and every payload on its way to it is lost. The
 other side follows 0 to 6 cycles later. Payloads sent toward a side that is
-down are lost. Both sides come up again with full credits after a few
+down are lost, and so are those that a port sends to a reset peer before
+its own flush, as they belong to the session before the reset. Both sides come up again with full credits after a few
 cycles. A reset of one port takes its replay layer down at once and
 flushes the peer a few cycles later. Malformed flits can be mixed into
 either direction, each with the number of messages the receive unit must
