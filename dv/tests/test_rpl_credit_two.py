@@ -20,12 +20,11 @@ class CreditLevels:
 
     Per VC we count the payloads the layer took and the peer's credit returns
     that it accepted, and take the peer's region size from the last INIT the
-    port model took. A return is judged in the cycle after its flit, as the
-    interface specification allows, and only when it lies between the last
-    freed count and the used count. The levels of a cycle come from the
-    counts at its start, so a payload taken in a cycle shows from the next.
-    The running state is the port model's, which the bench checks against
-    tl_up in every cycle.
+    port model took. A return is accepted only when it lies between the last
+    freed count and the used count. As the interface specification gives, a
+    payload taken in cycle t counts from cycle t + 1 and a return whose flit
+    was presented in cycle t from cycle t + 2. The running state is the port
+    model's, which the bench checks against tl_up in every cycle.
     """
 
     def __init__(self, bench, port):
