@@ -98,6 +98,32 @@ module olv_mtl_cpl #(
   localparam STATUS_W = `OLV_MTL_STATUS_W;
   localparam AMO_W = `OLV_MTL_AMO_W;
 
+  // a >= b as a prefix tree over bit pairs. Synthesis builds the plain
+  // compare as a ripple chain, too slow behind the receive unit's slot pick.
+  localparam TREE_W = 64;
+
+  function at_least;
+    input [BLOCK_W-1:0] a;
+    input [BLOCK_W-1:0] b;
+    reg     [TREE_W-1:0] greater;
+    reg     [TREE_W-1:0] equal;
+    integer              span;
+    integer              node;
+    begin
+      greater = {TREE_W{1'b0}};
+      equal = {TREE_W{1'b1}};
+      greater[BLOCK_W-1:0] = a & ~b;
+      equal[BLOCK_W-1:0] = ~(a ^ b);
+      for (span = 1; span < TREE_W; span = span * 2) begin
+        for (node = 0; node + span < TREE_W; node = node + 2 * span) begin
+          greater[node] = greater[node+span] | (equal[node+span] & greater[node]);
+          equal[node]   = equal[node+span] & equal[node];
+        end
+      end
+      at_least = greater[0] | equal[0];
+    end
+  endfunction
+
   function [LANES-1:0] line_run;
     input [1:0] first;
     input [1:0] count;
@@ -131,7 +157,11 @@ module olv_mtl_cpl #(
   assign head_count = head_atomic ? 2'd0 : req_header[`OLV_MTL_H_LINE_COUNT];
   assign head_lines = line_run(head_first, head_count);
   assign head_op = head_read ? `OLV_MTL_OP_READ : head_atomic ? `OLV_MTL_OP_ATOMIC : `OLV_MTL_OP_WRITE;
-  assign head_inside = cfg_enable && (head_block >= cfg_aperture_base) && (head_block <= cfg_aperture_limit);
+  assign head_inside = cfg_enable && at_least(
+      head_block, cfg_aperture_base
+  ) && at_least(
+      cfg_aperture_limit, head_block
+  );
 
   assign next_match = head_block[MATCH_W-1:0];
   assign next_lines = head_lines;
