@@ -979,6 +979,47 @@ Integration rules
 * ``mem_idle`` must be low from the cycle a request is taken on
   ``m_mem_req`` until its response has been taken.
 
+The layer is joined to its Olivares-RPL by wires alone, and each block is
+laid out with its port delays counted from the clock at its own flops. The
+cycle of every path between the two blocks is split at the boundary as
+below. A time is when the signal must be valid at the boundary after the
+clock edge at the launching flop, at the slow corner. The driving block
+must meet it, and the reading block has the rest of the 3,125 ps period to
+its flops. The ports toward the local agents, the memory and the registers
+are budgeted a fifth of the period outside the block. The Olivares-RPL
+interface specification gives the same split.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Driven by
+     - Valid by
+   * - ``s_tx_vc``
+     - Olivares-MTL
+     - 800 ps
+   * - ``s_tx_valid``, ``s_tx_data``
+     - Olivares-MTL
+     - 1,375 ps
+   * - ``m_rx_ready``
+     - Olivares-MTL
+     - 1,250 ps
+   * - ``s_tx_ready``
+     - Olivares-RPL
+     - 1,250 ps
+   * - ``tx_credit``, ``tx_credit_two``, ``m_rx_valid``, ``m_rx_vc``,
+       ``m_rx_data``, ``tl_up``, ``tl_flushed``
+     - Olivares-RPL
+     - 625 ps
+
+A ready toward the PHY passes all three blocks in one cycle. The
+Olivares-LPM's ``s_tx_ready`` gives the replay layer's ``s_tx_ready``, which
+also follows ``s_tx_vc``, and the layer raises ``s_tx_valid`` only with it,
+so these come later than registered outputs. ``m_rx_ready`` goes on to the
+read address of the replay layer's receive RAM in the same cycle, so the
+layer forms it in a few gates from registered state and its consumers'
+readies.
+
 Latency, throughput and bounds
 ------------------------------
 
