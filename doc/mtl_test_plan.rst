@@ -167,7 +167,9 @@ Tests
    * - ``test_mtl_format``
      - Every kind of malformed flit of the Malformed messages section,
        three of each on each VC of each port, one at a time on an idle
-       pair, with ``CNT_MALFORMED`` read after each
+       pair, with ``CNT_MALFORMED`` read after each. A flit of an EMPTY
+       slot 0 followed by one to three headers must count one more than it
+       has headers
 
 The runs are listed in ``dv/tests.list`` for the builds ``mtl`` and
 ``mtl_small``. The throughput runs use ``mtl`` only, because the small
@@ -227,12 +229,3 @@ one flit of three READs. The READ flit yields to the data flits for
 the target. The M4 run (``make test ONLY=test_mtl_review``) shows no READ
 or WRITE_DONE of an idle pair waiting more than one cycle beyond the flit
 of the other VC that went first.
-
-Known issues
-------------
-
-``test_mtl_format`` fails on both builds. A flit whose slot 0 is EMPTY and
-whose slots 1 to 3 hold headers steps ``CNT_MALFORMED`` by 4, where the
-Malformed messages section counts the flit once. Every other kind steps it
-by the number of messages it holds. The random traffic leaves this kind to
-``test_mtl_format``, so that its other counter checks keep running.

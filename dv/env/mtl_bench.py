@@ -408,9 +408,7 @@ class Bench(BenchBase):
         port.rx_transfer_last = transfer
         port.pulse_last = port.side.pulse
 
-        # memory
-        if port.mem_idle.value:
-            model.port(name).idle_seen = True
+        # memory; a request may issue from the cycle after mem_idle is first seen high
         if read(h["m_mem_req_valid"]):
             fields = tuple(read(h["m_mem_req_" + field]) for field in MEM_FIELDS)
             if port.mem_shown is None:
@@ -433,6 +431,8 @@ class Bench(BenchBase):
         elif port.mem_shown is not None:
             self.fail("port %s: m_mem_req_valid fell before the request was taken" % name)
             port.mem_shown = None
+        if port.mem_idle.value:
+            model.port(name).idle_seen = True
         if port.mem_presented is not None and read(h["s_mem_rsp_ready"]):
             access = port.memory.retire(cycle)
             model.mem_retire(name, access, cycle)

@@ -277,11 +277,12 @@ def malformed_payload(rng, vc, num_tags, kinds=None, kind=None):
     if kind == "empty":
         return noise, 1, kind
     if kind == "empty_then_slots":
-        # whatever follows an EMPTY slot 0, the flit counts once
+        # the EMPTY slot 0 counts once, and so does each message after it
         rest = 0
-        for slot in range(1, NUM_SLOTS):
+        filled = rng.randint(1, NUM_SLOTS - 1)
+        for slot in range(1, filled + 1):
             rest |= (rng.getrandbits(SLOT_W) | 1) << (SLOT_W * slot)
-        return noise | rest, 1, kind
+        return noise | rest, 1 + filled, kind
     if kind in ("unknown", "two_unknown"):
         headers = [rng.choice((5, 6, 7, 11, 12, 13, 14, 15)) | tag << 4]
         if kind == "two_unknown":

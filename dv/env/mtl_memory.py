@@ -226,7 +226,7 @@ class Memory:
         if tag in self.outstanding:
             raise CheckError("memory %s: request with tag %d, which is at memory since cycle %d"
                              % (self.name, tag, self.outstanding[tag].taken))
-        self.check_fields(op, lines, mask, amo_size)
+        self.check_fields(op, lines, mask, amo_op, amo_size)
         low, high = self.long_latency if self.rng.random() < self.long_rate else self.latency
         access = Access(tag, op, block, lines, mask, data, amo_op, amo_size, cycle, cycle + self.rng.randint(low, high))
         self.outstanding[tag] = access
@@ -234,9 +234,12 @@ class Memory:
         self.last_taken = cycle
         return access
 
-    def check_fields(self, op, lines, mask, amo_size):
+    def check_fields(self, op, lines, mask, amo_op, amo_size):
         if op not in (OP_READ, OP_WRITE, OP_ATOMIC):
             raise CheckError("memory %s: request with operation %d" % (self.name, op))
+        if op != OP_ATOMIC and (amo_op or amo_size):
+            raise CheckError("memory %s: %s with atomic operation %d and size %d"
+                             % (self.name, ("READ", "WRITE")[op], amo_op, amo_size))
         if not lines:
             raise CheckError("memory %s: request with no line" % self.name)
         line_bytes = byte_mask_of_lines(lines)

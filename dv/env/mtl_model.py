@@ -425,6 +425,8 @@ class Model:
                                                                      message.count, request))
             elif message.data != lane_bits(access.response, request.lanes):
                 self.fail("port %s: %r data differs from the memory's for %r" % (port.name, message, request))
+        elif message.status != OK and message.type == T_ATOMIC_DONE and message.old:
+            self.fail("port %s: %r carries old value 0x%x with an error status" % (port.name, message, message.old))
         elif message.status == OK and message.type == T_ATOMIC_DONE:
             if message.old != access.old:
                 self.fail("port %s: %r old value 0x%x, memory returned 0x%x for %r"
@@ -567,10 +569,9 @@ class Model:
         config = port.config
         problem = None
         if request.local is not None and request.local != TIMEOUT:
-            if status != request.local and not (status == TIMEOUT and request.may_time_out):
+            # a bad request stays BAD_REQUEST, and one refused for the link LINK_DOWN, however long it waited
+            if status != request.local:
                 problem = "expected %s" % STATUS_NAME[request.local]
-            if status == TIMEOUT:
-                port.count("TIMEOUT", IRQ_TIMEOUT)
         elif request.tag is None:
             # Not sent yet: a timeout at s_req, a completion timeout of a message still in the
             # packer (sent later with its tag quarantined), or a flush took it from the packer.

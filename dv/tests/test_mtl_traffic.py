@@ -3,7 +3,7 @@
 import cocotb
 
 from mtl_bench import Bench
-from mtl_flit import MALFORMED_KINDS, VC_REQ, VC_RSP, CheckError, malformed_payload
+from mtl_flit import VC_REQ, VC_RSP, CheckError, malformed_payload
 
 
 async def make_bench(dut, variant=0, settings=None):
@@ -33,10 +33,6 @@ def shuffle_conditions(bench):
         agent.stall_rate = rng.choice((0.0, 0.01))
 
 
-# A flit with slot 0 EMPTY and messages after it is left to test_mtl_format, which judges it alone.
-RANDOM_MALFORMED = [kind for kind in MALFORMED_KINDS if kind != "empty_then_slots"]
-
-
 def inject_malformed(bench, count):
     """Mixes flits that the receive unit must drop into random directions and VCs."""
     rng = bench.rng
@@ -44,7 +40,7 @@ def inject_malformed(bench, count):
     for _ in range(count):
         side = rng.choice(bench.link.sides)
         vc = rng.choice((VC_REQ, VC_RSP))
-        payload, messages, kind = malformed_payload(rng, vc, bench.num_tags, kinds=RANDOM_MALFORMED)
+        payload, messages, kind = malformed_payload(rng, vc, bench.num_tags)
         bench.model.injected[payload] = messages
         bench.link.inject(side, vc, payload, bench.cycle)
         kinds.append(kind)
