@@ -37,6 +37,9 @@ BUILDS = {
     "mtl_small": {"NUM_TAGS": 32, "ID_W": 4, "CPL_DEPTH": 8},
     # two complete ports, each an Olivares-RPL over an Olivares-LPM
     "stack": {"HAS_L0S": 1, "HAS_X2": 1, "HAS_RESIDENCY": 1, "NUM_VC": 2, "REPLAY_DEPTH": 128, "RX_DEPTH": 128},
+    # two complete ports, each an Olivares-MTL over an Olivares-RPL over an Olivares-LPM
+    "mtl_stack": {"HAS_L0S": 1, "HAS_X2": 1, "HAS_RESIDENCY": 1, "NUM_VC": 2, "REPLAY_DEPTH": 128, "RX_DEPTH": 128,
+                  "NUM_TAGS": 256, "ID_W": 10, "CPL_DEPTH": 64},
 }
 
 # The shipped, small and RX_DEPTH 256 Olivares-RPL builds and the stack with
@@ -49,9 +52,13 @@ for macro_build, plain_build in MACRO_BUILDS.items():
     BUILDS[macro_build] = BUILDS[plain_build]
 
 # pair testbench top and design top of each block
-PAIR_TOPS = {"lpm": "olv_lpm_pair_tb", "rpl": "olv_rpl_pair_tb", "mtl": "olv_mtl_pair_tb", "stack": "olv_stack_tb"}
-DESIGN_TOPS = {"lpm": "olv_lpm", "rpl": "olv_rpl", "mtl": "olv_mtl", "stack": "olv_port_tb"}
-BLOCKS = {"lpm": ["lpm"], "rpl": ["rpl"], "mtl": ["mtl"], "stack": ["lpm", "rpl"]}
+PAIR_TOPS = {"lpm": "olv_lpm_pair_tb", "rpl": "olv_rpl_pair_tb", "mtl": "olv_mtl_pair_tb", "stack": "olv_stack_tb",
+             "mtl_stack": "olv_mtl_stack_tb"}
+DESIGN_TOPS = {"lpm": "olv_lpm", "rpl": "olv_rpl", "mtl": "olv_mtl", "stack": "olv_port_tb",
+               "mtl_stack": "olv_mtl_port_tb"}
+BLOCKS = {"lpm": ["lpm"], "rpl": ["rpl"], "mtl": ["mtl"], "stack": ["lpm", "rpl"], "mtl_stack": ["lpm", "rpl", "mtl"]}
+# testbench modules that make one port of a stack top
+PORT_BENCHES = {"stack": ["olv_port_tb"], "mtl_stack": ["olv_port_tb", "olv_mtl_port_tb"]}
 BLOCK_NAMES = {"lpm": "Olivares-LPM", "rpl": "Olivares-RPL", "mtl": "Olivares-MTL"}
 # blocks whose coverage is measured against the target
 COVERAGE_BLOCKS = ("lpm", "rpl")
@@ -69,6 +76,8 @@ VERILATOR_MAKEFLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0"
 
 
 def block_of(build):
+    if build.startswith("mtl_stack"):
+        return "mtl_stack"
     if build.startswith("stack"):
         return "stack"
     if build.startswith("mtl"):
@@ -178,10 +187,10 @@ def top_parameters(top, files):
 def run_setup(run, out_dir):
     """Writes the run's file list and environment into its folder."""
     bench_files = []
-    if run.pair and run.block == "stack":
-        # the stack's top joins two ports, each its own testbench module
-        bench_files.append(os.path.join(ROOT, "dv", "tb", "olv_port_tb.sv"))
     if run.pair:
+        # a stack's top joins two ports, each its own testbench module
+        for name in PORT_BENCHES.get(run.block, []):
+            bench_files.append(os.path.join(ROOT, "dv", "tb", name + ".sv"))
         bench_files.append(os.path.join(ROOT, "dv", "tb", run.top + ".sv"))
     if run.bench_dir:
         for pattern in ("*.sv", "*.v"):
@@ -663,8 +672,9 @@ def main():
     runs = [run for run in read_lists() if re.search(args.only, run.name)]
     if args.coverage:
         # Olivares-MTL is not yet measured against the coverage target, so
-        # its runs stay out of the coverage step to keep CI short.
-        runs = [run for run in runs if run.block != "mtl"]
+        # its runs, on the pair and on the stack, stay out of the coverage
+        # step to keep CI short.
+        runs = [run for run in runs if run.block not in ("mtl", "mtl_stack")]
     if args.list:
         print("\n".join(run.name for run in runs))
         return 0 if runs else 1

@@ -66,10 +66,7 @@ class StackPort:
 
         self.h = {signal: handle(signal) for signal in self.OUTPUTS}
         self.rst_n = Driven(handle("rst_n"), 0)
-        self.tx_valid = Driven(handle("s_tx_valid"), 0)
-        self.tx_vc = Driven(handle("s_tx_vc"), 0)
-        self.tx_data = Driven(handle("s_tx_data"), 0)
-        self.rx_ready = Driven(handle("m_rx_ready"), 0)
+        self.payload_ports(handle)
         self.phy_rx_data = Driven(handle("phy_rx_data"), 0)
         self.phy_rx_ctrl = Driven(handle("phy_rx_ctrl"), 0)
         self.phy_rx_lock = Driven(handle("phy_rx_lock"), 0)
@@ -125,8 +122,17 @@ class StackPort:
         self.listeners = []
         self.rx_block_watchers = []
 
+    def payload_ports(self, handle):
+        """The RPL's transaction-layer inputs, which the bench drives."""
+        self.tx_valid = Driven(handle("s_tx_valid"), 0)
+        self.tx_vc = Driven(handle("s_tx_vc"), 0)
+        self.tx_data = Driven(handle("s_tx_data"), 0)
+        self.rx_ready = Driven(handle("m_rx_ready"), 0)
+
 
 class StackBench(BenchBase):
+    port_class = StackPort
+
     def __init__(self, dut, variant=0):
         self.dut = dut
         self.log = logging.getLogger("stack.bench")
@@ -152,8 +158,8 @@ class StackBench(BenchBase):
         self.resets = 0
         self.trace = bool(os.environ.get("OLV_TRACE"))
 
-        self.a = StackPort(self, "A")
-        self.b = StackPort(self, "B")
+        self.a = self.port_class(self, "A")
+        self.b = self.port_class(self, "B")
         self.ports = (self.a, self.b)
         self.a.peer = self.b
         self.b.peer = self.a
@@ -267,6 +273,16 @@ class StackBench(BenchBase):
                 self.last_progress = self.cycle
 
     def _drive(self, port):
+        self._drive_payloads(port)
+        data, ctrl, lock, eidle = port.next_rx
+        port.phy_rx_data.set(data)
+        port.phy_rx_ctrl.set(ctrl)
+        port.phy_rx_lock.set(lock)
+        port.phy_rx_eidle.set(eidle)
+        port.phy_tx_pstate.set(port.tx_power.value())
+        port.phy_rx_pstate.set(port.rx_power.value())
+
+    def _drive_payloads(self, port):
         if port.in_reset:
             port.tx_valid.set(0)
         else:
@@ -278,13 +294,6 @@ class StackBench(BenchBase):
                 port.tx_vc.set(sender.vc)
                 port.tx_data.set(sender.data)
         port.rx_ready.set(port.receiver.drive(self.cycle))
-        data, ctrl, lock, eidle = port.next_rx
-        port.phy_rx_data.set(data)
-        port.phy_rx_ctrl.set(ctrl)
-        port.phy_rx_lock.set(lock)
-        port.phy_rx_eidle.set(eidle)
-        port.phy_tx_pstate.set(port.tx_power.value())
-        port.phy_rx_pstate.set(port.rx_power.value())
 
     def _sample(self, port):
         h = port.h
@@ -309,27 +318,7 @@ class StackBench(BenchBase):
             self.log.info("cycle %d: port %s tl_up %d", cycle, port.name, tl_up)
             self.progress()
         port.tl_up = tl_up
-
-        # payload in
-        sender = port.sender
-        port.tx_taken_now = bool(sender.valid and port.tx_valid.value and int(h["s_tx_ready"].value))
-        if port.tx_taken_now:
-            sender.taken(cycle)
-            self.progress()
-
-        # payload out
-        if int(h["m_rx_valid"].value):
-            vc = h["m_rx_vc"].value.to_unsigned()
-            transfer = port.rx_ready.value >> vc & 1
-            if transfer or port.listeners:
-                data = h["m_rx_data"].value.to_unsigned()
-                for listener in port.listeners:
-                    listener(cycle, vc, data, transfer)
-                if transfer:
-                    port.scoreboard.on_delivered(vc, data, cycle)
-                    port.receiver.delivered_per_vc[vc] += 1
-                    port.receiver.transferred(vc, cycle)
-                    self.progress()
+        self._sample_payloads(port, cycle)
 
         # the nets between the RPL and the LPM
         port.tx_flit_valid = int(h["mon_tx_flit_valid"].value)
@@ -426,6 +415,30 @@ class StackBench(BenchBase):
         port.rx_req = rx_req
         if quiesce_req and tx_req == ALL_P1 and not port.acked_since_request:
             self.fail("port %s: lanes requested in P1 for L1 without a quiesce acknowledgement" % port.name)
+
+    def _sample_payloads(self, port, cycle):
+        h = port.h
+
+        # payload in
+        sender = port.sender
+        port.tx_taken_now = bool(sender.valid and port.tx_valid.value and int(h["s_tx_ready"].value))
+        if port.tx_taken_now:
+            sender.taken(cycle)
+            self.progress()
+
+        # payload out
+        if int(h["m_rx_valid"].value):
+            vc = h["m_rx_vc"].value.to_unsigned()
+            transfer = port.rx_ready.value >> vc & 1
+            if transfer or port.listeners:
+                data = h["m_rx_data"].value.to_unsigned()
+                for listener in port.listeners:
+                    listener(cycle, vc, data, transfer)
+                if transfer:
+                    port.scoreboard.on_delivered(vc, data, cycle)
+                    port.receiver.delivered_per_vc[vc] += 1
+                    port.receiver.transferred(vc, cycle)
+                    self.progress()
 
     def _check_quiesce_ack(self, port, cycle, quiesce_req, ack, flit_in):
         """ll_quiesce_ack is high in a cycle with s_tx_valid low and ll_quiesce_req high, after a cycle with
