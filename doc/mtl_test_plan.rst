@@ -175,6 +175,64 @@ The runs are listed in ``dv/tests.list`` for the builds ``mtl`` and
 ``mtl_small``. The throughput runs use ``mtl`` only, because the small
 build's 16 IDs limit the requests outstanding.
 
+Stack bench
+-----------
+
+The stack bench (``dv/tb/olv_mtl_stack_tb.sv``) puts the block on two
+complete ports. Each port (``dv/tb/olv_mtl_port_tb.sv``) joins an
+Olivares-MTL by name to the Olivares-RPL and Olivares-LPM of the RPL stack
+bench, with the RPL's ``tx_credit_two`` feeding the MTL, and brings out the
+nets between the MTL and the RPL so that the bench can read them. The two
+ports meet through the Olivares-LPM bench's PHY-and-channel model, with its
+lock times, lane skew, lane failures and corruption of data words. The
+build ``mtl_stack`` is the default LPM build with the shipped RPL and MTL
+builds at ``LANE_W`` 320, and the checkers of all three blocks are bound in
+every run.
+
+The Python side (``dv/env/mtl_stack_bench.py``) runs the RPL stack bench
+below and the pair bench's agents, memories and reference model above. The
+real replay layers take the place of the replay-layer model, so the bench
+reads ``s_tx_ready``, ``tx_credit``, ``tx_credit_two``, ``m_rx_*``,
+``tl_up`` and ``tl_flushed`` where the pair bench drives them. Every
+payload that an MTL takes on ``m_rx`` must be the oldest one that its peer
+handed over on that VC and that was not yet taken, so nothing is lost,
+repeated or reordered on the way. When ``tl_flushed`` pulses at either end,
+every payload still on the way in either direction counts as lost, and a
+reset of a port loses those on the way to it. The model then expects
+LINK_RESET for the requests outstanding at the flush and lets the lost ones
+skip the peer's memory. The pair bench's check that ``m_rx_ready`` and
+``s_tx_vc`` hold within a cycle does not apply here, because the RPL
+answers them in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``link_events_under_traffic``
+     - Random reads, writes, masked writes, atomics, bad requests and
+       ordered requests both ways, with random response stalls and memory
+       latencies, through three width changes, three rounds of corrupted
+       data words, an idle gap long enough for L0s, two L1 entries woken
+       by a request or by ``CMD.WAKE``, and two lane lock losses that
+       retrain the link. No flush may happen and no payload may be lost,
+       every request must end OK, BAD_REQUEST, ADDRESS_ERROR or
+       MEMORY_ERROR as the model predicts, and the counters of all three
+       blocks must match their models.
+   * - ``reset_in_traffic``
+     - One port, chosen by the seed, is reset for 1 to 200 cycles with
+       traffic running both ways. The peer's RPL must flush exactly once
+       and its outstanding requests must end LINK_RESET. The reset port
+       must wait for ``mem_idle``, come back up and carry traffic again in
+       both directions.
+
+Both tests are in ``test_mtl_stack``, which runs with seeds 1 and 2. Each
+run took 36 s on the simulator with two runs side by side (``make test
+ONLY=mtl_stack``). These runs stay out of ``make coverage`` with the other
+Olivares-MTL runs. Malformed flits are not sent here, because the RPL
+carries only what an MTL hands it, and no request reaches the default
+completion timeout of 7 × 1,024 cycles.
+
 Measured figures
 ----------------
 
