@@ -66,7 +66,8 @@ def plant(row, tree):
     path = os.path.join(tree, "rtl", row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    places = [row["line"] - 1] if lines[row["line"] - 1].split("//")[0].strip() == row["old"] else []
+    at = row["line"] - 1
+    places = [at] if at < len(lines) and lines[at].split("//")[0].strip() == row["old"] else []
     if not places:
         places = [index for index, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
     if len(places) != 1:
