@@ -626,7 +626,10 @@ LINK_DOWN if the link is down or requests are disabled, otherwise TIMEOUT.
 
 The tick counter runs from reset, so the first tick comes ``TICK`` cycles
 after reset, and a tick in the cycle a request is accepted does not count
-for it. Ages stop at 7. Lowering ``LIMIT`` below the age of an OUTSTANDING
+for it. On an idle response port a tag's TIMEOUT is on ``m_rsp`` two cycles
+after the tick that brings its age to ``LIMIT``, and a request waiting at
+``s_req`` is answered (accepted) in the cycle after the tick that brings its
+count to ``LIMIT``, with its TIMEOUT on ``m_rsp`` in the next cycle. Ages stop at 7. Lowering ``LIMIT`` below the age of an OUTSTANDING
 tag makes its TIMEOUT pending at the next tick.
 
 Response port
