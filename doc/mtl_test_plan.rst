@@ -125,9 +125,11 @@ The model follows each request through these steps:
        exactly as sent
 
 The model also follows the tags. A tag is judged free from the cycle its
-request's response is shown on ``m_rsp``, its late response arrives or a
-flush frees it, and a request must take the lowest tag that has been free
-for two cycles before it was accepted. A quarantined tag is not reused until
+request's response is shown on ``m_rsp`` or a flush frees it, and a request
+must take the lowest tag that has been free for two cycles before it was
+accepted. A tag freed by a late response is not judged until it is taken
+again, because the late response may wait in the receive register behind
+the earlier messages of its flit. A quarantined tag is not reused until
 its late response or a flush. A response that the register loads in the
 cycle of a flush is shown in the next cycle, and the model accepts its
 status there, a TIMEOUT included, with the tag freed by the flush. The

@@ -315,7 +315,13 @@ class Model:
         return request
 
     def _free_tag(self, port, tag, since):
-        """The tag is FREE at the latest from cycle since, as far as the ports show."""
+        """The tag is FREE at the latest from cycle since, as far as the ports show.
+
+        A late response frees its tag when it leaves the receive register,
+        which may wait behind the flit's earlier messages for as long as
+        m_rsp stalls, so its since is None and the tag is not judged until
+        it is taken again.
+        """
         port.tags.pop(tag, None)
         port.free_since[tag] = since
 
@@ -463,7 +469,7 @@ class Model:
                 request.late = True
                 port.count("LATE_RESPONSE")
                 self.note("late response for %r arrives at %d" % (request, cycle))
-                self._free_tag(port, message.tag, cycle + 2)
+                self._free_tag(port, message.tag, None)
 
     # the peer's memory
 
@@ -608,7 +614,7 @@ class Model:
                     request.late = True
                     port.count("LATE_RESPONSE")
                     self.note("response for %r arrived at %d, before its TIMEOUT" % (request, arrived[1]))
-                    self._free_tag(port, request.tag, cycle + 2)
+                    self._free_tag(port, request.tag, None)
             elif status == LINK_RESET:
                 problem = "LINK_RESET with no flush since it was accepted"
             elif arrived is None:
