@@ -141,7 +141,6 @@ class Port:
         self.streams = dict.fromkeys(("s_req", "m_rsp", "m_mem_req", "s_mem_rsp"), 0)
         self.flits = {VC_REQ: 0, VC_RSP: 0}
         self.data_flits = {VC_REQ: 0, VC_RSP: 0}
-        self.idle_seen_after_reset = True
         self.listeners = []
 
 
@@ -609,6 +608,9 @@ class Bench(BenchBase):
                           port.memory.side_atomics)
         self.log.info("ordering pairs checked at memory: %d, requests lost in flushes: %d, TIMEOUTs loaded in a "
                       "flush cycle: %d", self.model.orders_checked, self.model.lost_requests, self.model.edge_timeouts)
+        for side in self.link.sides:
+            self.log.info("replay layer at %s: %d payloads delivered, %d lost, %d receive switches, %d injected",
+                          side.name, sum(side.delivered), side.lost, side.switches, sum(side.injected))
         for name in sorted(self.covered):
             self.log.info("cover %s: %d", name, self.covered[name])
 

@@ -73,8 +73,8 @@ class Access:
     """One request taken on m_mem_req, with what the memory did and answered."""
 
     __slots__ = ("tag", "op", "block", "lines", "mask", "data", "amo_op", "amo_size", "taken", "due",
-                 "performed", "answered", "retired", "error", "response", "old", "request", "orphan", "epoch",
-                 "after_reset", "presented")
+                 "performed", "answered", "retired", "error", "response", "old", "request", "orphan",
+                 "presented")
 
     def __init__(self, tag, op, block, lines, mask, data, amo_op, amo_size, taken, due):
         self.tag = tag
@@ -95,8 +95,6 @@ class Access:
         self.old = None
         self.request = None
         self.orphan = False
-        self.epoch = 0
-        self.after_reset = 0
         self.presented = None
 
     def __repr__(self):

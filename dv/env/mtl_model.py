@@ -78,7 +78,6 @@ IRQ_BAD_RESPONSE = 1
 IRQ_MALFORMED = 2
 IRQ_FLUSH = 3
 
-OP_OF_TYPE = {T_READ: OP_READ, T_WRITE: OP_WRITE, T_WRITE_MASKED: OP_WRITE, T_ATOMIC: OP_ATOMIC}
 TYPE_OF_KIND = {"READ": T_READ, "WRITE": T_WRITE, "WRITE_MASKED": T_WRITE_MASKED, "ATOMIC": T_ATOMIC}
 
 
@@ -179,7 +178,6 @@ class PortModel:
         self.done = []
         self.sent_total = 0
         self.statuses = dict.fromkeys(STATUS_NAME, 0)
-        self.up = 0
         self.orphans_retired = 0
         self.free_since = {}
         self.free_default = -1 << 30
@@ -213,7 +211,6 @@ class Model:
         self.injected = {}
         self.carried = {}
         self.errors = []
-        self.sequence = 0
         self.rsp_slack = 4 * num_tags + 400
         self.orders_checked = 0
         self.edge_timeouts = 0
@@ -308,7 +305,6 @@ class Model:
         request.message = message
         request.sent = cycle
         request.epoch = self.epoch
-        self.sequence += 1
         port.sent_total += 1
         request.address_error = not port.peer.config.admits(request.block)
         port.to_memory.append(request)
@@ -477,7 +473,6 @@ class Model:
         """access was taken by the memory of port name, from its completer."""
         completer = self.port(name)
         requester = completer.peer
-        access.epoch = self.epoch
         if not completer.idle_seen:
             self.fail("memory %s: %r issued before mem_idle was seen high after reset" % (name, access))
         request = None
