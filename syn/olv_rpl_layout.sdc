@@ -6,9 +6,11 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # port groups
 set reset [get_ports rst_n]
 
-set tl_inputs [get_ports {s_tx_valid s_tx_vc[*] s_tx_data[*]}]
-set tl_registered_inputs [get_ports {m_rx_ready[*]}]
-set tl_outputs [get_ports {s_tx_ready tx_credit[*] tx_credit_two[*] m_rx_valid m_rx_vc[*] m_rx_data[*] tl_up tl_flushed}]
+set tl_vc [get_ports {s_tx_vc[*]}]
+set tl_payload [get_ports {s_tx_valid s_tx_data[*]}]
+set tl_rx_ready [get_ports {m_rx_ready[*]}]
+set tl_tx_ready [get_ports s_tx_ready]
+set tl_outputs [get_ports {tx_credit[*] tx_credit_two[*] m_rx_valid m_rx_vc[*] m_rx_data[*] tl_up tl_flushed}]
 
 set lpm_data_inputs [get_ports {s_flit_data[*]}]
 set lpm_inputs [get_ports {m_flit_ready s_flit_valid ll_quiesce_req ll_link_up ll_rx_drop}]
@@ -20,10 +22,22 @@ set apb_outputs [get_ports {s_apb_prdata[*] s_apb_pready s_apb_pslverr irq}]
 
 # Maximum delays outside the block
 #
-# The transaction layer, the APB fabric and the reset synchronizer are not
-# specified beyond the integration notes, so they get a fifth of the period
-# outside the block, as in synthesis.
+# The APB fabric and the reset synchronizer are not specified beyond the
+# integration notes, so they get a fifth of the period outside the block, as
+# in synthesis.
 set outside_max [expr {$clock_period * 0.2}]
+
+# Budgets at the Olivares-MTL boundary, shared with its constraints (both
+# interface specifications, section Integration). The transaction layer
+# raises s_tx_valid only with our s_tx_ready, and forms m_rx_ready in a few
+# gates from its consumers' readies in the same cycle, so both arrive well
+# after its registers. s_tx_ready is combinational from m_flit_ready and
+# s_tx_vc, and must reach the edge by 1,250 ps. Our other outputs to the
+# layer leave registers and keep the fifth, which is the split's 625 ps.
+set tl_vc_valid_by 800
+set tl_payload_valid_by 1375
+set tl_rx_ready_valid_by 1250
+set tl_tx_ready_max [expr {$clock_period - 1250}]
 
 # Budgets at the Olivares-LPM boundary, shared with its layout constraints
 # (both interface specifications, section Integration). s_flit_data comes
@@ -34,20 +48,14 @@ set outside_max [expr {$clock_period * 0.2}]
 set lpm_data_input_max 600
 set lpm_input_max 1100
 
-# The integration notes ask for m_rx_ready from a register. That is about
-# 80 ps of clock-to-Q at WC, a few gates and the route to our edge, which we
-# budget as 400 ps.
-set registered_input_max 400
-
 # Olivares-LPM closes its own timing with these inputs arriving a fifth of
 # the period after the clock, so m_flit_*, s_flit_ready and ll_retrain_req,
 # which leave our registers, must reach the edge by then.
 set lpm_output_max [expr {$clock_period - $outside_max}]
 
-# ll_quiesce_ack is combinational from s_tx_valid and ll_quiesce_req, so it
-# can't reach the edge a fifth into the cycle when s_tx_valid arrives then.
-# It must reach the edge by 1,500 ps, which leaves Olivares-LPM 1,625 ps for
-# its path from the pin to a flop.
+# ll_quiesce_ack is combinational from s_tx_valid and ll_quiesce_req. It
+# must reach the edge by 1,500 ps, which leaves Olivares-LPM 1,625 ps for
+# its path from the pin to a flop, and us 125 ps from s_tx_valid.
 set quiesce_ack_max 1625
 
 # Minimum delays
@@ -68,9 +76,10 @@ set clock_reference [lindex [get_pins u_regs/*/CLK] 0]
 
 foreach {group max} [list \
   $reset $outside_max \
-  $tl_inputs $outside_max \
+  $tl_vc $tl_vc_valid_by \
+  $tl_payload $tl_payload_valid_by \
+  $tl_rx_ready $tl_rx_ready_valid_by \
   $apb_inputs $outside_max \
-  $tl_registered_inputs $registered_input_max \
   $lpm_data_inputs $lpm_data_input_max \
   $lpm_inputs $lpm_input_max] {
   set_input_delay -clock clk -reference_pin $clock_reference -max $max $group
@@ -78,6 +87,7 @@ foreach {group max} [list \
 }
 
 foreach {group max} [list \
+  $tl_tx_ready $tl_tx_ready_max \
   $tl_outputs $outside_max \
   $apb_outputs $outside_max \
   $lpm_outputs $lpm_output_max \
