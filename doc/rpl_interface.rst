@@ -1022,13 +1022,17 @@ in the cycle it is presented, and the receiving consumer is ready.
 Integration
 -----------
 
-The layer is joined to its Olivares-LPM by wires alone. Each block is laid
-out with its port delays counted from the clock at its own flops, so the
-top level must balance the clocks of the two blocks, and the cycle of every
-path between them is split at the boundary as below. A time is when the
-signal must be valid at the boundary after the clock edge at the launching
-flop, at the slow corner. The driving block must meet it, and the reading
-block has the rest of the 3,125 ps period to its flops. Both blocks' layout
+The layer is joined by wires alone to its Olivares-LPM below and to the
+transaction layer above, an Olivares-MTL in the complete port. Each block is
+laid out with its port delays counted from the clock at its own flops, so
+the top level must balance the clocks of the three blocks, and the cycle of
+every path between two of them is split at the boundary. A time in the
+tables below is when the signal must be valid at the boundary after the
+clock edge at the launching flop, at the slow corner. The driving block
+must meet it, and the reading block has the rest of the 3,125 ps period to
+its flops.
+
+At the Olivares-LPM boundary the split is as follows. Both blocks' layout
 constraints use these values, and the Olivares-LPM interface specification
 gives the same ones.
 
@@ -1071,6 +1075,43 @@ period after the clock, so these outputs, and with them its other control
 outputs to the layer, are due later. The layer drives its outputs to the
 LPM from registers, except ``ll_quiesce_ack``, which it forms from
 ``s_tx_valid`` and ``ll_quiesce_req`` in the same cycle (see Quiesce).
+
+At the Olivares-MTL boundary the split is as follows. The layer's synthesis
+and layout constraints use these values, and the Olivares-MTL interface
+specification gives the same ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Driven by
+     - Valid by
+   * - ``s_tx_vc``
+     - Olivares-MTL
+     - 800 ps
+   * - ``s_tx_valid``, ``s_tx_data``
+     - Olivares-MTL
+     - 1,375 ps
+   * - ``m_rx_ready``
+     - Olivares-MTL
+     - 1,250 ps
+   * - ``s_tx_ready``
+     - Olivares-RPL
+     - 1,250 ps
+   * - ``tx_credit``, ``tx_credit_two``, ``m_rx_valid``, ``m_rx_vc``,
+       ``m_rx_data``, ``tl_up``, ``tl_flushed``
+     - Olivares-RPL
+     - 625 ps
+
+A ready toward the PHY passes all three blocks in one cycle. The layer
+forms ``s_tx_ready`` from ``m_flit_ready`` and ``s_tx_vc`` in the same
+cycle, which leaves it 150 ps after the LPM's ``s_tx_ready`` arrives at
+1,100 ps. The transaction layer raises ``s_tx_valid`` only with it, and
+``ll_quiesce_ack`` follows ``s_tx_valid`` in another 125 ps. The transaction
+layer forms ``m_rx_ready`` in a few gates from its consumers' readies in the
+same cycle, not in a register, and the layer has the rest of the period from
+it to the read address of its receive RAM. The other outputs to the
+transaction layer leave registers or the receive RAM.
 
 Model-checked cases
 -------------------
