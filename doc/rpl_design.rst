@@ -147,6 +147,11 @@ schedule and the quiesce acknowledgement.
      - out
      - Per VC: a credit is available, and the slot the next DATA flit of
        that VC takes. Both registered.
+   * - ``tx_credit_two``
+     - out
+     - Per VC: at least two credits are available, so a payload taken now
+       leaves a credit for the next cycle. Registered, from the same counts
+       as ``tx_credit``, and a port output.
    * - ``init_due``
      - out
      - An INIT is due (INIT state, interval elapsed, no cause for RUNNING
