@@ -173,6 +173,21 @@ time are measured in the tests and printed as ``MEASURE`` lines.
        port had own flits unacknowledged, credits of the peer out, a
        payload in its receive buffer or a freed count not yet sent, as
        far as these show at the ports.
+   * - ``test_rpl_credit_two``
+     - ``tx_credit`` and ``tx_credit_two`` of both ports in every cycle
+       from the first cycle of INIT on, against a credit model of each
+       port built from the pins: payloads taken per VC, the peer's credit
+       returns that the layer accepts, and the region sizes of the peer's
+       last INIT. A payload taken in cycle *t* counts from *t* + 1 and a
+       return whose flit the LPM presented in *t* from *t* + 2. The peer
+       regions are small (3 slots at one VC, 2 and 5 at two, 0, 1, 2 and
+       5 at four), so credits run out behind the channel's round trip.
+       One case runs random traffic behind stalling consumers and must
+       reach two credits, the last credit, payloads taken on each, and,
+       with more than one VC, a VC out of credit. The other runs a
+       disable with its flush at both ends, INIT and a reset of one port
+       under traffic, and a two-credit level must fall with a flush. Runs
+       on the shipped, four-VC and small builds.
 
 Receive wait
 ~~~~~~~~~~~~
@@ -257,7 +272,8 @@ window, credit and ordering invariants of their units, among them: a corrupt
 flit never writes, the acknowledgement moves forward by at most 8 and only
 over received numbers, the pending NAK range stays inside the window, the
 unacknowledged count never exceeds ``REPLAY_DEPTH``, a credit is never
-negative or above the peer's region size, every VC's count is returned in
+negative or above the peer's region size, ``tx_credit_two`` follows the
+same counts and implies ``tx_credit``, every VC's count is returned in
 every 2 × ``NUM_VC`` headers, and the one-port RAM is never read and written
 in one cycle.
 
@@ -340,7 +356,8 @@ so it is checked in every simulation as well:
 ``a_ack_written``, ``a_unseen_in_reach``, ``a_bits_inside``,
 ``a_nak_inside``) and
 ``olv_rpl_link_checker`` (``a_in_flight``, ``a_slot_free``,
-``a_return_in_flight``). The k-induction proofs also state lemmas on the
+``a_return_in_flight``, ``a_credit_two_model``, ``a_credit_two_within``,
+``a_credit_two_next``). The k-induction proofs also state lemmas on the
 unit's own registers, which the induction needs and which are proved with
 the rest, and these are not repeated in the checkers.
 
@@ -397,7 +414,11 @@ the rest, and these are not repeated in the checkers.
      - Per VC, the slots in flight never exceed the peer's region size, the
        slot given to a new DATA flit is inside the region and not in
        flight, and an accepted credit return frees only slots in flight,
-       counted from the peer's head in slot order.
+       counted from the peer's head in slot order. ``tx_credit`` is high
+       exactly while the layer is RUNNING with at least one slot of the
+       region free, and ``tx_credit_two`` with at least two. When
+       ``tx_credit_two`` is high and no flush comes, ``tx_credit`` is high
+       in the next cycle, whatever was loaded.
      - k-induction, unbounded (induction over 4 steps)
      - The peer's sizes above 256, which the unit takes as 256. The
        receive check is assumed to hand over an INIT only outside DISABLED
@@ -421,12 +442,12 @@ the rest, and these are not repeated in the checkers.
 Every proof has a cover task beside it (a switch, a wrap of a region, a
 one-slot region, a long wait, a replayed flit taken with the window full, a
 NAK merged into a run, the replay timer, a return of two slots from a moved
-head, a credit error and so on). With three proofs at a time (``make formal
-JOBS=3``) the whole target took 305 seconds on a machine busy with other
-work (load average above 10 on 8 cores). The longest jobs were the
-Olivares-LPM's committed-bound proof (261 s) and the receive bound proof at
-``NUM_VC`` 4 (196 s). The other receive buffer jobs took from 1 to 49
-seconds each.
+head, a credit error, the last credit of a VC used and so on). With three
+proofs at a time (``make formal JOBS=3``) the whole target took 305 seconds
+on a machine busy with other work (load average above 10 on 8 cores). The
+longest jobs were the Olivares-LPM's committed-bound proof (261 s) and the
+receive bound proof at ``NUM_VC`` 4 (196 s). The other receive buffer jobs
+took from 1 to 49 seconds each.
 
 The receive bound proof states, as lemmas, the two facts that the bound
 rests on (section olv_rpl_rxbuf of the Olivares-RPL design description).
