@@ -609,8 +609,11 @@ class Bench(BenchBase):
         self.log.info("ordering pairs checked at memory: %d, requests lost in flushes: %d, TIMEOUTs loaded in a "
                       "flush cycle: %d", self.model.orders_checked, self.model.lost_requests, self.model.edge_timeouts)
         for side in self.link.sides:
-            self.log.info("replay layer at %s: %d payloads delivered, %d lost, %d receive switches, %d injected",
-                          side.name, sum(side.delivered), side.lost, side.switches, sum(side.injected))
+            self.log.info("replay layer at %s: %d payloads delivered, %d lost", side.name, sum(side.delivered), side.lost)
+            # the model of the replay layer counts its switches and injections, a real layer does not
+            if hasattr(side, "switches"):
+                self.log.info("replay layer at %s: %d receive switches, %d injected", side.name, side.switches,
+                              sum(side.injected))
         for name in sorted(self.covered):
             self.log.info("cover %s: %d", name, self.covered[name])
 
