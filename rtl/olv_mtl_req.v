@@ -93,11 +93,18 @@ module olv_mtl_req #(
 
   localparam [LIMIT_W-1:0] LIMIT_MAX = {LIMIT_W{1'b1}};
 
-  // lowest set bit, one-hot
+  // Lowest set bit, one-hot, by a prefix OR in log steps. The two's
+  // complement form becomes a 256-bit carry chain in synthesis.
   function [NUM_TAGS-1:0] lowest_one;
     input [NUM_TAGS-1:0] bits;
+    reg     [NUM_TAGS-1:0] below;
+    integer                span;
     begin
-      lowest_one = bits & (~bits + 1'b1);
+      below = bits << 1;
+      for (span = 1; span < NUM_TAGS; span = span * 2) begin
+        below = below | (below << span);
+      end
+      lowest_one = bits & ~below;
     end
   endfunction
 
@@ -289,9 +296,12 @@ module olv_mtl_req #(
   assign msg_valid = rst_n && s_req_valid && !answer_here && send_ok;
   assign s_req_ready = rst_n && (answer_here ? (!answer_valid_reg || answer_leave) :
                                  (send_ok && msg_ready));
-  assign accept = s_req_valid && s_req_ready;
-  assign accept_answer = accept && answer_here;
-  assign accept_send = accept && !answer_here;
+  // The two kinds of acceptance are formed apart, so that a local answer
+  // into the response register never waits on the packer's ready, which
+  // comes late from the memory's response tag through the completer.
+  assign accept_answer = rst_n && s_req_valid && answer_here && (!answer_valid_reg || answer_leave);
+  assign accept_send = rst_n && s_req_valid && !answer_here && send_ok && msg_ready;
+  assign accept = accept_answer || accept_send;
 
   // tag free list
   assign free_tags = ~(outstanding_reg | quarantined_reg);
