@@ -37,9 +37,15 @@ QUALIFIED = {
         "phy_tx_ctrl": "((gold_phy_tx_ctrl ^ gate_phy_tx_ctrl) & ~gold_phy_tx_eidle) == 0",
     },
     "m30": {"dsk_fit": "gold_dsk_done"},
+    "m95": {"m_rx_data": "gold_m_rx_valid"},
+    "m96": {"m_rx_data": "gold_m_rx_valid", "slot_busy": "rx_vc < NUM_VC"},
 }
-# Inputs that come from a register reset elsewhere in the port, held as that register holds them.
-ASSUMED = {"m22": "assume (!after_reset || tx_lane_on == {`OLV_NUM_LANES{1'b0}});"}
+# Inputs that come from a register reset elsewhere in the port, held as that
+# register holds them, or that follow a rule of the unit that drives them.
+ASSUMED = {
+    "m22": "assume (!after_reset || tx_lane_on == {`OLV_NUM_LANES{1'b0}});",
+    "m96": "assume (!rx_write || rx_vc < NUM_VC);",
+}
 DRIVEN = """
   wire [`OLV_NUM_LANES*LANE_W-1:0] driven_data;
   genvar lane;
@@ -101,8 +107,10 @@ def miter(module, params, found, qualified, assumed):
 
 # Olivares-RPL rows whose fault changes only a reset value that no output
 # shows take the unbounded miter too, because eqy matches the register on
-# both sides and sees its reset differ.
-RPL_MITER = {"m63"}
+# both sides and sees its reset differ. So do rows that need an assumption
+# on their inputs, which eqy can't take, and the receive buffer's rows,
+# because the eqy job does not read its write decoder.
+RPL_MITER = {"m63", "m95", "m96"}
 
 # Gold and gate units read with the RAM wrappers and clock gates as black
 # boxes, so the proof covers the unit's logic and the inputs of those cells.
