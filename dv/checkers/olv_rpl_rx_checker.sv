@@ -2,7 +2,9 @@
 
 `include "olv_rpl_defs.vh"
 
-module olv_rpl_rx_checker (
+module olv_rpl_rx_checker #(
+    parameter NUM_VC = 2
+) (
     input logic                        clk,
     input logic                        rst_n,
     input logic                        s_flit_valid,
@@ -12,6 +14,7 @@ module olv_rpl_rx_checker (
     input logic                        rx_enable,
     input logic                        crc_ok,
     input logic                        rx_write,
+    input logic [   `OLV_RPL_VC_W-1:0] rx_vc,
     input logic                        rx_hdr_ok,
     input logic                        rx_ack_flit,
     input logic                        rx_dup,
@@ -59,6 +62,9 @@ module olv_rpl_rx_checker (
   a_write_good :
   assert property (rx_write |-> rx_enable && crc_ok && s_flit_valid && s_flit_ready);
 
+  // the receive buffer relies on this, and a planted-fault proof assumes it
+  assert property (rx_write |-> rx_vc < NUM_VC);
+
   a_one_class :
   assert property ($onehot0({rx_write, rx_dup, ev_proto}));
 
@@ -94,7 +100,9 @@ module olv_rpl_rx_checker (
 
 endmodule
 
-bind olv_rpl_rx olv_rpl_rx_checker u_rx_checker (
+bind olv_rpl_rx olv_rpl_rx_checker #(
+    .NUM_VC(NUM_VC)
+) u_rx_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .s_flit_valid(s_flit_valid),
@@ -104,6 +112,7 @@ bind olv_rpl_rx olv_rpl_rx_checker u_rx_checker (
     .rx_enable   (rx_enable),
     .crc_ok      (crc_ok),
     .rx_write    (rx_write),
+    .rx_vc       (rx_vc),
     .rx_hdr_ok   (rx_hdr_ok),
     .rx_ack_flit (rx_ack_flit),
     .rx_dup      (rx_dup),
