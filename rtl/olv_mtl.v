@@ -124,6 +124,7 @@ module olv_mtl #(
   // receive to requester, VC 1
   wire                             rx_rsp_valid;
   wire                             rx_rsp_ready;
+  wire                             rx_rsp_room;
   wire [               SLOT_W-1:0] rx_rsp_header;
   wire [               DATA_W-1:0] rx_rsp_data;
 
@@ -215,6 +216,7 @@ module olv_mtl #(
       .msg_data       (req_msg_data),
       .rsp_valid      (rx_rsp_valid),
       .rsp_ready      (rx_rsp_ready),
+      .rsp_room       (rx_rsp_room),
       .rsp_header     (rx_rsp_header),
       .rsp_data       (rx_rsp_data),
       .busy           (req_busy),
@@ -269,6 +271,7 @@ module olv_mtl #(
       .req_mask  (rx_req_mask),
       .rsp_valid (rx_rsp_valid),
       .rsp_ready (rx_rsp_ready),
+      .rsp_room  (rx_rsp_room),
       .rsp_header(rx_rsp_header),
       .rsp_data  (rx_rsp_data),
       .malformed (malformed)

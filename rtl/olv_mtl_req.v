@@ -55,6 +55,7 @@ module olv_mtl_req #(
     // response messages from the receive unit
     input  wire                       rsp_valid,
     output wire                       rsp_ready,
+    output wire                       rsp_room,
     input  wire [`OLV_MTL_SLOT_W-1:0] rsp_header,
     input  wire [`OLV_MTL_DATA_W-1:0] rsp_data,
 
@@ -360,8 +361,14 @@ module olv_mtl_req #(
   wire unused_header_bits = ^{rsp_header[SLOT_W-1:82], rsp_header[`OLV_MTL_H_TAG]};
 
   // A response that is dropped goes at once. A deliverable one waits for the
-  // response register, and nothing is taken in the cycle of a flush.
+  // response register, and nothing is taken in the cycle of a flush. The
+  // receive unit forms m_rx_ready from rsp_room, which never looks at the
+  // message's tag, because m_rx_ready goes on to the replay layer's RAM
+  // address in the same cycle. Whenever a message is presented, rsp_room
+  // implies rsp_ready, and a dropped last message without room only leaves
+  // the flit register empty for a cycle.
   assign rsp_ready = rst_n && !tl_flushed && (!rsp_deliverable || load_link);
+  assign rsp_room = rst_n && !tl_flushed && out_load && (!local_wait || !prefer_local_reg);
   assign rsp_taken = rsp_valid && rsp_ready;
   assign rsp_late = rsp_taken && rsp_quarantined;
   assign rsp_bad = rsp_taken && !rsp_quarantined && !rsp_deliverable;

@@ -32,6 +32,7 @@ module olv_mtl_rx #(
     // responses, VC 1, to the requester
     output wire                       rsp_valid,
     input  wire                       rsp_ready,
+    input  wire                       rsp_room,
     output wire [`OLV_MTL_SLOT_W-1:0] rsp_header,
     output wire [`OLV_MTL_DATA_W-1:0] rsp_data,
 
@@ -166,6 +167,7 @@ module olv_mtl_rx #(
 
   // consumers, by VC
   wire [NUM_VC-1:0] out_ready;
+  wire [NUM_VC-1:0] out_room;
   wire [NUM_VC-1:0] out_valid;
   wire [NUM_VC-1:0] drop;
   wire [NUM_VC-1:0] load;
@@ -173,6 +175,7 @@ module olv_mtl_rx #(
   wire [NUM_VC*PAYLOAD_W-1:0] flit_word;
 
   assign out_ready = {rsp_ready, req_ready};
+  assign out_room  = {rsp_room, req_ready};
 
   // slot state: still to leave, and malformed
   reg     [NUM_VC*SLOTS-1:0] left_reg;
@@ -204,7 +207,7 @@ module olv_mtl_rx #(
       wire                 gated_clk;
       reg  [PAYLOAD_W-1:0] flit_reg;
 
-      assign m_rx_ready[gv] = rst_n & (~busy[gv] | (last[gv] & (current_bad[gv] | out_ready[gv])));
+      assign m_rx_ready[gv] = rst_n & (~busy[gv] | (last[gv] & (current_bad[gv] | out_room[gv])));
       assign load[gv] = m_rx_valid & m_rx_ready[gv] & (m_rx_vc == gv);
       assign out_valid[gv] = busy[gv] & ~current_bad[gv] & ~flush;
       assign drop[gv] = busy[gv] & current_bad[gv] & ~flush;

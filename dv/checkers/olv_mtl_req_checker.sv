@@ -34,6 +34,7 @@ module olv_mtl_req_checker #(
     input logic                          msg_masked,
     input logic                          rsp_valid,
     input logic                          rsp_ready,
+    input logic                          rsp_room,
     input logic [   `OLV_MTL_SLOT_W-1:0] rsp_header,
     input logic                          busy,
     input logic                          ev_timeout,
@@ -147,6 +148,9 @@ module olv_mtl_req_checker #(
 
   a_rsp_flush :
   assert property (tl_flushed |-> !rsp_ready);
+
+  // the receive unit's m_rx_ready counts on room meaning ready
+  assert property (rsp_valid && rsp_room |-> rsp_ready);
 
   // the receive unit drops a response whose tag is NUM_TAGS or more
   a_rsp_tag_range :
@@ -322,6 +326,7 @@ bind olv_mtl_req olv_mtl_req_checker #(
     .msg_masked      (msg_masked),
     .rsp_valid       (rsp_valid),
     .rsp_ready       (rsp_ready),
+    .rsp_room        (rsp_room),
     .rsp_header      (rsp_header),
     .busy            (busy),
     .ev_timeout      (ev_timeout),

@@ -42,6 +42,7 @@ class Bench:
         self.dut.m_rx_data.value = 0
         self.dut.req_ready.value = 0
         self.dut.rsp_ready.value = 0
+        self.dut.rsp_room.value = 0
         self.dut.flush.value = 0
         await self.reset()
 
@@ -71,6 +72,8 @@ class Bench:
             dut.m_rx_vc.value = self.rng.randrange(2)
         dut.req_ready.value = ready[0]
         dut.rsp_ready.value = ready[1]
+        # the requester's room for a link response, which implies its ready
+        dut.rsp_room.value = ready[1]
         dut.flush.value = flush
         await ReadOnly()
 
