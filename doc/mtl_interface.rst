@@ -559,7 +559,11 @@ Receive
 -------
 
 Each VC has one flit register. Its ``m_rx_ready`` is high when the register
-is empty or its last message leaves in this cycle. Messages leave one per
+is empty or its last message leaves in this cycle. For VC 1 the last message
+counts as leaving only when the response register could take it, so a
+response that the requester drops as the last of its flit while the register
+is busy leaves the flit register empty for a cycle. This keeps the tag
+look-up off ``m_rx_ready``. Messages leave one per
 cycle per VC, in slot order, each to its consumer: VC 0 requests to the
 completer and VC 1 responses to the requester. The first message of a flit
 can leave in the cycle after the flit transfers. A malformed message leaves
