@@ -725,9 +725,11 @@ payload is never held back for power management: the transaction layer may
 present one at any time, which drops the acknowledgement in the same cycle
 and sends the payload. The LPM takes that as a withdrawal, also in the cycle
 of its commit point, and after its commit point it holds its transmit ready
-low until the link is back in L0. ``ll_quiesce_ack`` is the only output that
-depends on inputs (``s_tx_valid`` and ``ll_quiesce_req``) in the same
-cycle. The LPM drives ``ll_quiesce_req`` from a register, so no loop forms.
+low until the link is back in L0. Two outputs depend on inputs in the same
+cycle: ``ll_quiesce_ack`` on ``s_tx_valid`` and ``ll_quiesce_req``, and
+``s_tx_ready`` on ``s_tx_vc`` and ``m_flit_ready``. The LPM drives
+``ll_quiesce_req`` from a register, and the transaction layer never makes
+``s_tx_vc`` depend on ``s_tx_ready``, so no loop forms.
 
 Link down
 ---------
