@@ -27,17 +27,20 @@ set_output_delay -clock clk -min $output_min $outputs
 # and its m_rx_ready is combinational from its consumers' readies, so these
 # arrive later than the fifth. s_tx_ready follows m_flit_ready and s_tx_vc
 # in the same cycle and is due by 1,250 ps. Our other outputs to the layer
-# keep the fifth, which is the split's 625 ps. A port that the top being
-# synthesized lacks is skipped.
+# leave registers and are due by 625 ps, which the layer's own constraints
+# take as their input delay. A port that the top being synthesized lacks is
+# skipped.
 set tx_vc_valid_by 800
 set tx_valid_by 1375
 set rx_ready_valid_by 1250
 set tx_ready_valid_by 1250
+set tl_output_valid_by 625
 
 set tx_vc [get_ports -quiet s_tx_vc*]
 set tx_payload [get_ports -quiet {s_tx_valid s_tx_data*}]
 set rx_ready [get_ports -quiet m_rx_ready*]
 set tx_ready [get_ports -quiet s_tx_ready]
+set tl_outputs [get_ports -quiet {tx_credit* tx_credit_two* m_rx_valid m_rx_vc* m_rx_data* tl_up tl_flushed}]
 
 if {[llength $tx_vc] > 0} {
   set_input_delay -clock clk -max $tx_vc_valid_by $tx_vc
@@ -50,6 +53,9 @@ if {[llength $rx_ready] > 0} {
 }
 if {[llength $tx_ready] > 0} {
   set_output_delay -clock clk -max [expr {$clock_period - $tx_ready_valid_by}] $tx_ready
+}
+if {[llength $tl_outputs] > 0} {
+  set_output_delay -clock clk -max [expr {$clock_period - $tl_output_valid_by}] $tl_outputs
 }
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs

@@ -33,11 +33,13 @@ set outside_max [expr {$clock_period * 0.2}]
 # gates from its consumers' readies in the same cycle, so both arrive well
 # after its registers. s_tx_ready is combinational from m_flit_ready and
 # s_tx_vc, and must reach the edge by 1,250 ps. Our other outputs to the
-# layer leave registers and keep the fifth, which is the split's 625 ps.
+# layer leave registers and must reach the edge by 625 ps, which the layer's
+# own constraints take as their input delay.
 set tl_vc_valid_by 800
 set tl_payload_valid_by 1375
 set tl_rx_ready_valid_by 1250
 set tl_tx_ready_max [expr {$clock_period - 1250}]
+set tl_output_max [expr {$clock_period - 625}]
 
 # Budgets at the Olivares-LPM boundary, shared with its layout constraints
 # (both interface specifications, section Integration). s_flit_data comes
@@ -88,7 +90,7 @@ foreach {group max} [list \
 
 foreach {group max} [list \
   $tl_tx_ready $tl_tx_ready_max \
-  $tl_outputs $outside_max \
+  $tl_outputs $tl_output_max \
   $apb_outputs $outside_max \
   $lpm_outputs $lpm_output_max \
   $quiesce_ack $quiesce_ack_max] {
