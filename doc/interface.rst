@@ -1413,7 +1413,7 @@ specification gives the same ones.
      - 625 ps
    * - ``ll_quiesce_ack``
      - in
-     - 1,500 ps
+     - 1,525 ps
 
 ``m_rx_data`` leaves the flit register through an inverter.
 ``m_rx_valid`` and ``ll_rx_drop`` are gated with ``rst_n`` and

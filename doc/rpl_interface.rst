@@ -1068,7 +1068,7 @@ gives the same ones.
    * - ``ll_quiesce_ack``
      - the same
      - Olivares-RPL
-     - 1,500 ps
+     - 1,525 ps
 
 The LPM drives ``m_rx_data`` from its flit register through an inverter.
 It gates ``m_rx_valid`` and ``ll_rx_drop`` with ``rst_n`` and forms
@@ -1093,13 +1093,13 @@ specification gives the same ones.
      - 800 ps
    * - ``s_tx_valid``, ``s_tx_data``
      - Olivares-MTL
-     - 1,375 ps
+     - 1,400 ps
    * - ``m_rx_ready``
      - Olivares-MTL
      - 1,250 ps
    * - ``s_tx_ready``
      - Olivares-RPL
-     - 1,250 ps
+     - 1,300 ps
    * - ``tx_credit``, ``tx_credit_two``, ``m_rx_valid``, ``m_rx_vc``,
        ``m_rx_data``, ``tl_up``, ``tl_flushed``
      - Olivares-RPL
@@ -1107,7 +1107,7 @@ specification gives the same ones.
 
 A ready toward the PHY passes all three blocks in one cycle. The layer
 forms ``s_tx_ready`` from ``m_flit_ready`` and ``s_tx_vc`` in the same
-cycle, which leaves it 150 ps after the LPM's ``s_tx_ready`` arrives at
+cycle, which leaves it 200 ps after the LPM's ``s_tx_ready`` arrives at
 1,100 ps. The transaction layer raises ``s_tx_valid`` only with it, and
 ``ll_quiesce_ack`` follows ``s_tx_valid`` in another 125 ps. The transaction
 layer forms ``m_rx_ready`` in a few gates from its consumers' readies in the

@@ -28,10 +28,10 @@ set port_max [expr {$clock_period * 0.2}]
 # rst_n, and s_tx_ready is formed from phy_tx_pstate, so they follow inputs
 # that arrive a fifth of the period after the clock. The layer forms
 # ll_quiesce_ack combinationally from a transaction-layer input, and it
-# arrives by 1,500 ps.
+# arrives by 1,525 ps.
 set flit_output_max [expr {$clock_period - 600}]
 set link_output_max [expr {$clock_period - 1100}]
-set quiesce_ack_max 1500
+set quiesce_ack_max 1525
 
 # Fastest outside path: a launching flop next to the port on the input side,
 # and a capturing flop with 20 ps of hold on the output side.

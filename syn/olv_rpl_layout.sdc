@@ -32,13 +32,13 @@ set outside_max [expr {$clock_period * 0.2}]
 # raises s_tx_valid only with our s_tx_ready, and forms m_rx_ready in a few
 # gates from its consumers' readies in the same cycle, so both arrive well
 # after its registers. s_tx_ready is combinational from m_flit_ready and
-# s_tx_vc, and must reach the edge by 1,250 ps. Our other outputs to the
+# s_tx_vc, and must reach the edge by 1,300 ps. Our other outputs to the
 # layer leave registers and must reach the edge by 625 ps, which the layer's
 # own constraints take as their input delay.
 set tl_vc_valid_by 800
-set tl_payload_valid_by 1375
+set tl_payload_valid_by 1400
 set tl_rx_ready_valid_by 1250
-set tl_tx_ready_max [expr {$clock_period - 1250}]
+set tl_tx_ready_max [expr {$clock_period - 1300}]
 set tl_output_max [expr {$clock_period - 625}]
 
 # Budgets at the Olivares-LPM boundary, shared with its layout constraints
@@ -56,9 +56,9 @@ set lpm_input_max 1100
 set lpm_output_max [expr {$clock_period - $outside_max}]
 
 # ll_quiesce_ack is combinational from s_tx_valid and ll_quiesce_req. It
-# must reach the edge by 1,500 ps, which leaves Olivares-LPM 1,625 ps for
+# must reach the edge by 1,525 ps, which leaves Olivares-LPM 1,600 ps for
 # its path from the pin to a flop, and us 125 ps from s_tx_valid.
-set quiesce_ack_max 1625
+set quiesce_ack_max 1600
 
 # Minimum delays
 #
