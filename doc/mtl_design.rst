@@ -74,6 +74,10 @@ and payload bits 359 to 104 (the mask) from its flit register.
    * - ``rx_rsp_*``
      - rx, req
      - Head response of VC 1: header and data field.
+   * - ``rx_rsp_room``
+     - req, rx
+     - The response register can take a link response in this cycle,
+       whatever its tag.
    * - ``next_*``, ``stage_load``
      - cpl, hazard
      - Match bits, lines, write and ordered flags of the receive head, and
@@ -89,17 +93,23 @@ and payload bits 359 to 104 (the mask) from its flit register.
      - A memory response was taken, and what the entry says about it.
    * - ``events``, ``malformed``
      - units, regs
-     - One strobe per counter, and the drop of each VC.
+     - One strobe per counter, and the drop of each VC. The register file
+       registers them on the way in.
 
 Requester
 ---------
 
 The requester keeps per-tag state as four bit vectors, so that finding a
 free tag, the lowest pending LINK_RESET or the lowest pending TIMEOUT is a
-find-first-set over ``NUM_TAGS`` bits. A tag is FREE when neither
-``outstanding_reg`` nor ``quarantined_reg`` is set. The local ID and
-operation of a tag sit in a small register per tag, which loads only on the
-tag's own gated clock, so the table needs no enable multiplexer.
+search for the lowest set bit over ``NUM_TAGS`` bits. The search ORs every
+bit into all the bits above it in log steps (eight for 256 tags) and keeps
+the set bit with nothing below it. We do not use the two's complement form
+(``bits & -bits``), because synthesis builds it as a 256-bit carry chain.
+
+A tag is FREE when neither ``outstanding_reg`` nor ``quarantined_reg`` is
+set. The local ID and operation of a tag sit in a small register per tag,
+which loads only on the tag's own gated clock, so the table needs no enable
+multiplexer.
 
 .. list-table:: Requester state
    :header-rows: 1
@@ -144,11 +154,14 @@ or any request while ``tl_up`` or ``CTRL.REQ_ENABLE`` is low, or one whose
 ``wait_count_reg`` has reached ``LIMIT``, is answered locally. It is
 accepted when the holding place is free or empties in this cycle, and it
 goes straight into the response register instead when nothing else waits for
-it and the register can load. Otherwise the request needs a free tag and the
-packer's ready. In the cycle it is accepted the lowest free tag becomes
-OUTSTANDING, its entry clock writes the ID and operation, and the message
-enters the packer. A WRITE is sent as WRITE_MASKED when any of its lines is
-not fully set in the mask. Note that the tag in a waiting message can change
+it and the register can load. Otherwise the request needs a free tag, no
+flush in the cycle and the packer's ready. The two kinds of acceptance are
+formed apart, and a local answer never looks at the packer's ready, which
+arrives late (it depends on ``s_mem_rsp_tag`` through the completer). In
+the cycle a request is sent, the lowest free tag becomes OUTSTANDING, its
+entry clock writes the ID and operation, and the message enters the packer.
+A WRITE is sent as WRITE_MASKED when any of its lines is not fully set in
+the mask. Note that the tag in a waiting message can change
 under it when a lower tag is freed, because the packer keeps nothing of a
 message it has not taken.
 
@@ -158,6 +171,13 @@ matches the stored operation. A deliverable response is taken only when it
 loads into the response register. Any other response is taken at once and
 dropped, as late (QUARANTINED) or as bad. Nothing is taken in the cycle of
 a flush.
+
+Besides ``rsp_ready``, the requester gives the receive unit ``rsp_room``,
+which is high when there is no flush, the response register can load and
+no local answer has the next turn. It does not look at the message, so the
+tag look-up stays off ``m_rx_ready``. Whenever a response is presented,
+``rsp_room`` high means that ``rsp_ready`` is high as well. A response that
+is dropped can also be taken while ``rsp_room`` is low.
 
 The response register loads in a cycle where it is empty or its response is
 taken. Link responses and local responses (LINK_RESET, then TIMEOUT, then
@@ -269,7 +289,12 @@ instance per VC of one function (the rules differ only in which types are
 known), both fed by ``m_rx_data``.
 
 ``m_rx_ready`` of a VC is high when ``left_reg`` is empty, or when only the
-current slot is left and it is malformed or its consumer's ready is high.
+current slot is left and it is malformed or its consumer can take it. For
+VC 0 that is the completer's ready. For VC 1 it is the requester's
+``rsp_room`` and not its ``rsp_ready``, while the message itself still leaves
+on ``rsp_ready``. A response that the requester drops as the last message of
+its flit while ``rsp_room`` is low therefore leaves the flit register empty
+for a cycle, and the next flit transfers one cycle later than it could.
 A flush clears ``left_reg``. A payload that transfers in the flush cycle
 itself is kept, because it can only have been sent after the replay layer
 discarded its state.
@@ -343,10 +368,31 @@ so ``m_mem_req_valid`` is an AND of registers. A staged request outside the
 aperture does not issue. It becomes the ADDRESS_ERROR answer instead, which
 waits for nothing but the packer.
 
-The entry handed out is registered. It is chosen when the previous one is
-taken (the lowest free entry other than that one, counting an entry whose
-response is taken in the same cycle as free), or every cycle while none is
-free. It does not move while a request is presented, so ``m_mem_req_tag``
+The two aperture compares (block at least ``APERTURE_BASE``, and
+``APERTURE_LIMIT`` at least block) are written as prefix trees over bit
+pairs, each node passing on "greater" and "equal" for its span. Synthesis
+had built the plain ``>=`` as a ripple chain, which came after the receive
+unit's slot pick and was too slow.
+
+The completer's ready to the receive unit is high when the stage is empty
+or the staged request issues. An ADDRESS_ERROR answer being taken does not
+count, because whether the answer has its turn depends on the memory
+response, and with it on ``s_mem_rsp_tag``, which must stay off
+``m_rx_ready``. An answered request therefore leaves the stage in the cycle
+its answer is taken, and the next head loads a cycle later.
+
+The entry handed out is registered. A new one is chosen in the cycle the
+current one is taken, and in every cycle while none is handed out. The
+choice is the lowest entry that is free before this cycle's memory response,
+other than the one taken now, found by a prefix OR like the requester's. The
+search reads only flops. When it finds nothing, the entry whose memory
+response is taken in this cycle goes next, through a multiplexer after the
+search, because ``s_mem_rsp_tag`` arrives too late to go through the search
+itself. For example, with entries 0 to 62 live and entry 63 issued, nothing
+is left to search, and if entry 5's response is taken in the same cycle,
+entry 5 is handed out next.
+
+The entry does not move while a request is presented, so ``m_mem_req_tag``
 stays steady. It also means that a request can take a higher entry than the
 lowest free one, when a lower entry was freed after the last issue.
 
@@ -435,34 +481,45 @@ these:
   prepared values. ``s_tx_vc`` and the payload never depend on it.
 * ``m_rx_ready``. It is a few gates of the unit's own registers and the
   consumer's ready, because the replay layer turns it into its receive RAM
-  address in the same cycle. The requester's ready comes from its own flops and
-  ``m_rsp_ready``. The completer's ready is "stage empty or leaving", where
-  leaving is an issue (``m_mem_req_ready`` with a registered valid) or an
-  ADDRESS_ERROR answer taken by the packer. The second term brings the
-  packer's ready, and with it ``s_tx_ready`` and ``s_mem_rsp_tag``, into
-  ``m_rx_ready[0]``.
+  address in the same cycle. The completer's ready is "stage empty or
+  issuing", and an issue is the registered ``m_mem_req_valid`` with
+  ``m_mem_req_ready``. The requester's ``rsp_room`` comes from its own flops,
+  ``m_rsp_ready`` and ``tl_flushed``. Neither looks at the message or at
+  ``s_mem_rsp_tag``.
 * ``m_mem_req_valid``. The aperture compare and the 64-entry address match
   run in the load cycle from the receive register, and the issue decision
   reads only the results.
-* The free entry search. It runs beside the issue and loads a register, so
-  ``m_mem_req_tag`` and the entry write never wait for it.
+* The free entry search. It runs beside the issue on flops alone and loads a
+  register, so ``m_mem_req_tag`` and the entry write never wait for it, and
+  the memory's response tag only reaches the multiplexer after it.
 
 Everything that leaves a unit as a message is formed combinationally and
-registered by the receiving unit. The requester's event strobes are
-registered, so its counters and ``IRQ_STATUS`` bits see an event one cycle
-later than the other units' events.
+registered by the receiving unit. The register file registers every event
+and both drops on the way in, so the units' late paths (the completer's
+events follow ``s_mem_rsp_tag`` and the packer's ready) end at those flops.
+An event that reaches the file in cycle *n* is held in ``event_reg`` in
+*n* + 1, and its counter or ``IRQ_STATUS`` bit shows it from *n* + 2. The
+other units strobe an event in the cycle of its cause, but the requester
+registers its own, so its events reach the file a cycle after their cause
+and show a cycle later than the others.
 
 Synthesis of the default build (``make synth-mtl``) at 3,125 ps, slow
-corner, misses the clock by 169 ps. Every failing path starts at
-``s_mem_rsp_tag``, decodes it into the entry freed in this cycle, and runs
-through the free entry search into ``free_index_reg``. ``m_rx_ready[0]``
-meets its boundary budget with 370 ps to spare, its worst path starting at
-``s_mem_rsp_tag`` through the packer's ready.
+corner, meets the clock with a worst setup slack of +36.2 ps. The boundary
+ports are constrained to the split in the Integration rules of the
+Olivares-MTL interface specification (``s_tx_ready`` arrives by 1,350 ps,
+``s_tx_valid`` and ``s_tx_data`` are due by 1,425 ps). The worst path is
+``s_tx_ready`` to ``s_tx_valid`` through two cells. ``m_rx_ready[0]`` and
+``m_rx_ready[1]`` meet their boundary budget with 205 ps and 206 ps to
+spare, their worst paths starting at ``rst_n`` and ``tl_flushed``. The free
+entry registers, which missed the clock by 169 ps while ``s_mem_rsp_tag``
+went through the search, now have 723 ps to spare (``free_valid_reg``, from
+``s_mem_rsp_tag``). The layout estimate in the same report misses the clock
+by 37 ps.
 
 Area
 ----
 
-.. list-table:: Flops by unit, default build (``make synth-mtl``)
+.. list-table:: Flops and cells by unit, default build (``make synth-mtl``)
    :header-rows: 1
 
    * - Unit
@@ -471,33 +528,38 @@ Area
      - Where the flops are
    * - ``olv_mtl_req``
      - 6,967
-     - 28,715
+     - 27,848
      - ID and operation table 3,072, per-tag state and ages 1,792,
        response register 2,062
    * - ``olv_mtl_rx``
      - 4,792
-     - 9,785
+     - 9,776
      - Two flit registers, less header bits never read
    * - ``olv_mtl_tx``
      - 2,750
-     - 7,765
+     - 7,789
      - Eight header slots and the data field, less bits that are always
        zero
    * - ``olv_mtl_cpl``
      - 2,383
-     - 5,713
+     - 6,058
      - Issue stage, 2,304 of it data and mask
    * - ``olv_mtl_hazard``
      - 2,081
-     - 8,967
+     - 8,770
      - 64 entries of 31 bits, the staged copy and conflict vector
    * - ``olv_mtl_regs``
-     - 323
-     - 1,564
-     - Settings, interrupt bits and twelve 16-bit counters
+     - 337
+     - 1,574
+     - Settings, interrupt bits, twelve 16-bit counters and the registered
+       events and drops
+   * - ``olv_mtl`` (top)
+     - 0
+     - 70
+     - None. Its cells are buffers and the OR of the two drops.
    * - Total
-     - 19,296
-     - 62,580
+     - 19,310
+     - 61,885
      -
 
 The budget of the architecture plan (under 16,000 flops and 45,000 cells)
@@ -509,8 +571,15 @@ operation per tag). The receive registers, packer, local-ID table and
 completer entries are close to the estimate. The requester has almost half
 of the cells. Besides its flops, the RTL gives it next-state logic for each
 of the 256 tags, two 256-to-1 read multiplexers on the ID table (one for
-link responses, one for local answers) and find-first searches over three
+link responses, one for local answers) and lowest-bit searches over three
 tag vectors.
+
+We also tried to save area by removing the requester's response data
+register (2,048 flops) and driving ``m_rsp_data`` from the receive unit's
+VC 1 flit register, which then had to hold its flit until ``m_rsp`` took the
+response. That build came to 55,787 cells and 17,327 flops
+(``make synth-mtl``), but it halved the rate of flits that carry a single
+READ_DATA, so it was not taken.
 
 No flop array is above 4,096 bits, so the block uses no RAM wrapper.
 
@@ -578,7 +647,8 @@ simulation.
        flush marking every OUTSTANDING tag and freeing every QUARANTINED
        one, one load of the response register per cycle with the right
        class of status, no class loading twice in a row while the other
-       waits, and each event one cycle after its cause.
+       waits, ``rsp_room`` high only with ``rsp_ready`` for a presented
+       response, and each event one cycle after its cause.
    * - ``olv_mtl_tx_checker``
      - ``s_tx_valid`` only with ``s_tx_ready`` and the VC's credit, no
        empty flit, slot 0 typed and empty slots zero, one owner of the data
@@ -629,6 +699,21 @@ Decisions not in the architecture plan
    * - A registered entry pointer that moves only on issue or while none
        is free.
      - Keeps ``m_mem_req_tag`` steady and the search off the issue path.
+   * - The entry freed in the cycle is handed out only when no other is
+       free, through a multiplexer after the search.
+     - Keeps ``s_mem_rsp_tag`` out of the search, which missed the clock
+       with it.
+   * - The completer's ready leaves out an ADDRESS_ERROR answer being
+       taken.
+     - Keeps ``s_mem_rsp_tag`` off ``m_rx_ready[0]``, at the cost of a
+       cycle after each answered request.
+   * - ``m_rx_ready[1]`` from the requester's ``rsp_room`` instead of its
+       ``rsp_ready``.
+     - Keeps the tag look-up off ``m_rx_ready[1]``, at the cost of an empty
+       cycle after a dropped last response that found no room.
+   * - Event inputs registered in the register file.
+     - The units' late event paths end at these flops instead of running
+       on through the counter adders.
    * - A conflict vector loaded once per request, with bits dropping on
        retire.
      - The issue decision becomes an OR of flops instead of a 64-way
