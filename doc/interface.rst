@@ -1404,8 +1404,10 @@ specification gives the same ones.
    * - ``m_rx_data``
      - out
      - 600 ps
-   * - ``m_rx_valid``, ``s_tx_ready``, ``ll_quiesce_req``, ``ll_link_up``,
-       ``ll_rx_drop``
+   * - ``s_tx_ready``
+     - out
+     - 1,050 ps
+   * - ``m_rx_valid``, ``ll_quiesce_req``, ``ll_link_up``, ``ll_rx_drop``
      - out
      - 1,100 ps
    * - ``s_tx_valid``, ``s_tx_data``, ``m_rx_ready``, ``ll_retrain_req``
@@ -1413,7 +1415,7 @@ specification gives the same ones.
      - 625 ps
    * - ``ll_quiesce_ack``
      - in
-     - 1,525 ps
+     - 1,700 ps
 
 ``m_rx_data`` leaves the flit register through an inverter.
 ``m_rx_valid`` and ``ll_rx_drop`` are gated with ``rst_n`` and
@@ -1422,6 +1424,9 @@ of the period after the clock, so these outputs, and with them the other
 control outputs to the layer, are due later. The layer forms
 ``ll_quiesce_ack`` from its transaction layer's ``s_tx_valid`` in the same
 cycle, so it arrives later than the layer's registered outputs.
+``s_tx_ready`` is due earlier than the other control outputs, because it
+passes the layer and its transaction layer and comes back as
+``ll_quiesce_ack`` in the same cycle.
 
 Builds
 ------

@@ -1007,13 +1007,13 @@ interface specification gives the same split.
      - 800 ps
    * - ``s_tx_valid``, ``s_tx_data``
      - Olivares-MTL
-     - 1,400 ps
+     - 1,425 ps
    * - ``m_rx_ready``
      - Olivares-MTL
      - 1,250 ps
    * - ``s_tx_ready``
      - Olivares-RPL
-     - 1,300 ps
+     - 1,350 ps
    * - ``tx_credit``, ``tx_credit_two``, ``m_rx_valid``, ``m_rx_vc``,
        ``m_rx_data``, ``tl_up``, ``tl_flushed``
      - Olivares-RPL

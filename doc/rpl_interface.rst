@@ -1049,8 +1049,12 @@ gives the same ones.
      - ``s_flit_data``
      - Olivares-LPM
      - 600 ps
-   * - ``m_rx_valid``, ``s_tx_ready``
-     - ``s_flit_valid``, ``m_flit_ready``
+   * - ``s_tx_ready``
+     - ``m_flit_ready``
+     - Olivares-LPM
+     - 1,050 ps
+   * - ``m_rx_valid``
+     - ``s_flit_valid``
      - Olivares-LPM
      - 1,100 ps
    * - ``ll_quiesce_req``, ``ll_link_up``, ``ll_rx_drop``
@@ -1068,7 +1072,7 @@ gives the same ones.
    * - ``ll_quiesce_ack``
      - the same
      - Olivares-RPL
-     - 1,525 ps
+     - 1,700 ps
 
 The LPM drives ``m_rx_data`` from its flit register through an inverter.
 It gates ``m_rx_valid`` and ``ll_rx_drop`` with ``rst_n`` and forms
@@ -1093,13 +1097,13 @@ specification gives the same ones.
      - 800 ps
    * - ``s_tx_valid``, ``s_tx_data``
      - Olivares-MTL
-     - 1,400 ps
+     - 1,425 ps
    * - ``m_rx_ready``
      - Olivares-MTL
      - 1,250 ps
    * - ``s_tx_ready``
      - Olivares-RPL
-     - 1,300 ps
+     - 1,350 ps
    * - ``tx_credit``, ``tx_credit_two``, ``m_rx_valid``, ``m_rx_vc``,
        ``m_rx_data``, ``tl_up``, ``tl_flushed``
      - Olivares-RPL
@@ -1107,9 +1111,11 @@ specification gives the same ones.
 
 A ready toward the PHY passes all three blocks in one cycle. The layer
 forms ``s_tx_ready`` from ``m_flit_ready`` and ``s_tx_vc`` in the same
-cycle, which leaves it 200 ps after the LPM's ``s_tx_ready`` arrives at
-1,100 ps. The transaction layer raises ``s_tx_valid`` only with it, and
-``ll_quiesce_ack`` follows ``s_tx_valid`` in another 125 ps. The transaction
+cycle, which leaves it 300 ps after the LPM's ``s_tx_ready`` arrives at
+1,050 ps. The transaction layer raises ``s_tx_valid`` only with it, and
+``ll_quiesce_ack`` follows ``s_tx_valid`` within 275 ps. Both paths cross
+the layer from pin to pin, so their share holds the wire between the pins
+as well as the gates. The transaction
 layer forms ``m_rx_ready`` in a few gates from its consumers' readies in the
 same cycle, not in a register, and the layer has the rest of the period from
 it to the read address of its receive RAM. The other outputs to the

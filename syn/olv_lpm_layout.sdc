@@ -12,7 +12,8 @@ set phy_inputs [get_ports {phy_tx_pstate[*] phy_rx_data* phy_rx_ctrl* phy_rx_loc
 set apb_inputs [get_ports {s_apb_psel s_apb_penable s_apb_pwrite s_apb_paddr* s_apb_pwdata*}]
 
 set flit_outputs [get_ports {m_rx_data*}]
-set link_outputs [get_ports {s_tx_ready m_rx_valid ll_quiesce_req ll_link_up ll_rx_drop}]
+set ready_output [get_ports s_tx_ready]
+set link_outputs [get_ports {m_rx_valid ll_quiesce_req ll_link_up ll_rx_drop}]
 set irq [get_ports irq]
 set phy_outputs [get_ports {phy_tx_data* phy_tx_ctrl* phy_tx_eidle* phy_tx_pstate_req* phy_rx_pstate_req*}]
 set apb_outputs [get_ports {s_apb_prdata* s_apb_pready s_apb_pslverr}]
@@ -28,10 +29,13 @@ set port_max [expr {$clock_period * 0.2}]
 # rst_n, and s_tx_ready is formed from phy_tx_pstate, so they follow inputs
 # that arrive a fifth of the period after the clock. The layer forms
 # ll_quiesce_ack combinationally from a transaction-layer input, and it
-# arrives by 1,525 ps.
+# arrives by 1,700 ps. s_tx_ready is due by 1,050 ps, earlier than the other
+# outputs to the layer, because it passes the layer and its transaction layer
+# and comes back as ll_quiesce_ack in the same cycle.
 set flit_output_max [expr {$clock_period - 600}]
 set link_output_max [expr {$clock_period - 1100}]
-set quiesce_ack_max 1525
+set ready_output_max [expr {$clock_period - 1050}]
+set quiesce_ack_max 1700
 
 # Fastest outside path: a launching flop next to the port on the input side,
 # and a capturing flop with 20 ps of hold on the output side.
@@ -58,6 +62,7 @@ foreach {group max} [list \
 
 foreach {group max} [list \
   $flit_outputs $flit_output_max \
+  $ready_output $ready_output_max \
   $link_outputs $link_output_max \
   $irq $port_max \
   $phy_outputs $port_max \
@@ -69,7 +74,7 @@ foreach {group max} [list \
 foreach group [list $reset $link_inputs $quiesce_ack $phy_inputs $apb_inputs] {
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $group
 }
-foreach group [list $flit_outputs $link_outputs $irq $phy_outputs $apb_outputs] {
+foreach group [list $flit_outputs $ready_output $link_outputs $irq $phy_outputs $apb_outputs] {
   set_load 2.0 $group
 }
 

@@ -29,9 +29,9 @@ set_load 2.0 $outputs
 # RAM's read address in the replay layer, which needs most of the period, so
 # we keep it to a few gates after the consumers' readies. The other ports of
 # the boundary keep the fifth.
-set rpl_ready_valid_by 1300
+set rpl_ready_valid_by 1350
 set tx_vc_valid_by 800
-set tx_valid_by 1400
+set tx_valid_by 1425
 set rx_ready_valid_by 1250
 
 set rpl_ready [get_ports -quiet s_tx_ready]

@@ -26,14 +26,14 @@ set_output_delay -clock clk -min $output_min $outputs
 # Integration). The transaction layer's s_tx_valid follows our s_tx_ready,
 # and its m_rx_ready is combinational from its consumers' readies, so these
 # arrive later than the fifth. s_tx_ready follows m_flit_ready and s_tx_vc
-# in the same cycle and is due by 1,300 ps. Our other outputs to the layer
+# in the same cycle and is due by 1,350 ps. Our other outputs to the layer
 # leave registers and are due by 625 ps, which the layer's own constraints
 # take as their input delay. A port that the top being synthesized lacks is
 # skipped.
 set tx_vc_valid_by 800
-set tx_valid_by 1400
+set tx_valid_by 1425
 set rx_ready_valid_by 1250
-set tx_ready_valid_by 1300
+set tx_ready_valid_by 1350
 set tl_output_valid_by 625
 
 set tx_vc [get_ports -quiet s_tx_vc*]

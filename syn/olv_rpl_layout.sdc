@@ -13,7 +13,8 @@ set tl_tx_ready [get_ports s_tx_ready]
 set tl_outputs [get_ports {tx_credit[*] tx_credit_two[*] m_rx_valid m_rx_vc[*] m_rx_data[*] tl_up tl_flushed}]
 
 set lpm_data_inputs [get_ports {s_flit_data[*]}]
-set lpm_inputs [get_ports {m_flit_ready s_flit_valid ll_quiesce_req ll_link_up ll_rx_drop}]
+set lpm_ready [get_ports m_flit_ready]
+set lpm_inputs [get_ports {s_flit_valid ll_quiesce_req ll_link_up ll_rx_drop}]
 set lpm_outputs [get_ports {m_flit_valid m_flit_data[*] s_flit_ready ll_retrain_req}]
 set quiesce_ack [get_ports ll_quiesce_ack]
 
@@ -32,23 +33,25 @@ set outside_max [expr {$clock_period * 0.2}]
 # raises s_tx_valid only with our s_tx_ready, and forms m_rx_ready in a few
 # gates from its consumers' readies in the same cycle, so both arrive well
 # after its registers. s_tx_ready is combinational from m_flit_ready and
-# s_tx_vc, and must reach the edge by 1,300 ps. Our other outputs to the
+# s_tx_vc, and must reach the edge by 1,350 ps. Our other outputs to the
 # layer leave registers and must reach the edge by 625 ps, which the layer's
 # own constraints take as their input delay.
 set tl_vc_valid_by 800
-set tl_payload_valid_by 1400
+set tl_payload_valid_by 1425
 set tl_rx_ready_valid_by 1250
-set tl_tx_ready_max [expr {$clock_period - 1300}]
+set tl_tx_ready_max [expr {$clock_period - 1350}]
 set tl_output_max [expr {$clock_period - 625}]
 
 # Budgets at the Olivares-LPM boundary, shared with its layout constraints
 # (both interface specifications, section Integration). s_flit_data comes
 # from the LPM's flit register through an inverter and arrives by 600 ps.
 # The LPM's other outputs to us arrive by 1,100 ps, because it gates some
-# of them with its reset input and forms s_tx_ready from a PHY input, both
-# of which arrive a fifth of the period after the clock.
+# of them with its reset input, which arrives a fifth of the period after
+# the clock. Its s_tx_ready, which it forms from a PHY input, is due by
+# 1,050 ps, because it goes on through us and the transaction layer.
 set lpm_data_input_max 600
 set lpm_input_max 1100
+set lpm_ready_input_max 1050
 
 # Olivares-LPM closes its own timing with these inputs arriving a fifth of
 # the period after the clock, so m_flit_*, s_flit_ready and ll_retrain_req,
@@ -56,9 +59,11 @@ set lpm_input_max 1100
 set lpm_output_max [expr {$clock_period - $outside_max}]
 
 # ll_quiesce_ack is combinational from s_tx_valid and ll_quiesce_req. It
-# must reach the edge by 1,525 ps, which leaves Olivares-LPM 1,600 ps for
-# its path from the pin to a flop, and us 125 ps from s_tx_valid.
-set quiesce_ack_max 1600
+# must reach the edge by 1,700 ps, which leaves Olivares-LPM 1,425 ps for
+# its path from the pin to a flop, and us 275 ps from s_tx_valid. m_flit_ready
+# arrives by 1,050 ps and leaves us 300 ps to s_tx_ready. Both paths cross
+# the block from pin to pin, so they need room for the wire between pins.
+set quiesce_ack_max 1425
 
 # Minimum delays
 #
@@ -83,6 +88,7 @@ foreach {group max} [list \
   $tl_rx_ready $tl_rx_ready_valid_by \
   $apb_inputs $outside_max \
   $lpm_data_inputs $lpm_data_input_max \
+  $lpm_ready $lpm_ready_input_max \
   $lpm_inputs $lpm_input_max] {
   set_input_delay -clock clk -reference_pin $clock_reference -max $max $group
   set_input_delay -clock clk -reference_pin $clock_reference -min $input_min $group
