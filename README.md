@@ -1,11 +1,12 @@
-# Olivares-LPM and Olivares-RPL
+# Olivares-LPM, Olivares-RPL and Olivares-MTL
 
-This repository holds two blocks of one port of a load-store scale-up link
+This repository holds three blocks of one port of a load-store scale-up link
 between accelerators. Olivares-LPM, the link power management controller,
 is at release 1.0. Olivares-RPL, the flit CRC, selective-replay and credit
-layer that sits on top of it, is the first companion block and is also at
-release 1.0. Both are written in Verilog-2005 and run on one 320 MHz
-clock. The tools behind the simulator and synthesis are described in
+layer that sits on top of it, is at release 1.1. Olivares-MTL, the
+memory-semantic transaction layer on top of Olivares-RPL, is in development
+and not released. All three are written in Verilog-2005 and run on one
+320 MHz clock. The tools behind the simulator and synthesis are described in
 `tools/README.rst`.
 
 ## Olivares-LPM
@@ -120,10 +121,10 @@ make target named beside it.
 | Cover points (checker `cover property` and testbench) | every one hit | 23 of 23 checker points and 13 of 13 testbench points hit, nothing excluded | `make coverage` |
 | Formal proofs | every one passes | 15 of 15 jobs pass: 9 unbounded proofs (PDR or k-induction) and 6 cover tasks | `make formal` |
 | Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 27 killed, 3 proved equivalent (m17, m22, m30), none waived; row m24 left the count because its line was rewritten, and m31 was drawn in its place | `make mutants` |
-| Setup WNS and TNS at WC, BC | 0 ps or more | +953.6 ps and 0 ps at WC, +1,473.6 ps and 0 ps at BC | `make pnr` |
-| Hold WNS at WC, BC | 0 ps or more | +29.0 ps at WC, +14.1 ps at BC | `make pnr` |
-| Routing | every net routed, no router DRC violation | 44,962 nets routed, none open, 0 violations | `make pnr` |
-| Die and cell area | none | die 270 x 270 um (72,900 um2), cells 5,803 um2 (8.2 % of the core) | `make pnr` |
+| Setup WNS and TNS at WC, BC | 0 ps or more | +49.7 ps and 0 ps at WC, +235.5 ps and 0 ps at BC | `make pnr` |
+| Hold WNS at WC, BC | 0 ps or more | +17.5 ps at WC, +9.7 ps at BC | `make pnr` |
+| Routing | every net routed, no router DRC violation | 46,912 nets routed, none open, 0 violations | `make pnr` |
+| Die and cell area | none | die 270 x 270 um (72,900 um2), cells 5,927 um2 (8.4 % of the core) | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Gate-level pair test of the synthesized netlist | passes | passed | `make pnr` |
 | Every output of both ports, RTL against the synthesized netlist (`l0s_across_width_changes`, seed 3, full width) | equal in every cycle | equal in all 2,364 cycles, `m_rx_data` from the first flit | `make pnr` |
@@ -169,14 +170,20 @@ netlists, and releases the synthesized and the routed netlist from reset
 with every flop unknown (`dv/gate/olv_lpm_xstart_tb.sv`). It also runs
 `l0s_across_width_changes` (seed 3) on the RTL and on the synthesized
 netlists and compares every output of both ports in every cycle. Every check runs
-even when another fails, and the target fails if any does. It took about
-7 minutes on four cores of a busy machine and is not part of CI.
+even when another fails, and the target fails if any does. `make -j2 pnr`
+took about 13 minutes for both blocks, four threads a step on a shared
+machine, and is not part of CI.
 
 The reset is left untimed until the resizer has buffered it, and is timed
 from clock tree synthesis on. Port delays count from the clock at our own
 flops, so the top level must balance the clocks of the link layer and the
-PHY with ours (our tree is about 470 ps deep at WC). The port budgets are
-those of synthesis, a fifth of the period outside the block.
+PHY with ours (our tree is 315 to 381 ps deep at WC). The ports toward
+Olivares-RPL take the split of the interface specification, section
+Integration (`m_rx_data` valid by 600 ps, `s_tx_ready` by 1,050 ps, the other outputs
+to the layer by 1,100 ps, and the layer's outputs arriving by 625 ps,
+`ll_quiesce_ack` by 1,700 ps), and every other port a fifth of the period outside the block, as
+in synthesis. The worst setup path at WC runs from `phy_tx_pstate` to
+`s_tx_ready` (+49.7 ps), which the split leaves 1,050 ps for.
 
 ### Known issues
 
@@ -227,7 +234,10 @@ and synthesis all take. Read a list with `-f` from the repository root.
 
 ## Olivares-RPL
 
-Release 1.0. The `ID` register reads 0x52500100.
+Release 1.1. The `ID` register reads 0x52500101. Release 1.1 replaced the
+receive delivery rule by one under which no VC can starve, added the
+two-credit level `tx_credit_two` for Olivares-MTL, and cleared the layout
+sign-off and the other known issues of release 1.0.
 
 Olivares-RPL is the flit CRC, selective-replay and credit-flow-control layer
 of one port. It sits between the transaction layer and one Olivares-LPM, on
@@ -241,7 +251,7 @@ buffer. The Olivares-LPM RTL does not change for it.
 ```
           transaction layer                                  APB3
    s_tx (payload, VC)      m_rx (payload, VC)                  |
-        |   tx_credit           ^   m_rx_ready per VC     +----------+
+        | tx_credit, _two       ^   m_rx_ready per VC     +----------+
         v                       |                         | olv_rpl_ | -> irq
   +------------+  read  +-------------+   +------------+  |  regs    |
   | olv_rpl_tx |<-------| olv_rpl_    |   | olv_rpl_   |  +----------+
@@ -281,10 +291,15 @@ a Python flit-channel model and in unit benches (see `doc/rpl_test_plan.rst`).
   window on the replay timer and on every link-up, and a retry limit that
   asks the LPM for one retraining until the acknowledgement advances.
 - Per-VC credits with cumulative returns that alternate between changed and
-  all VCs, and a credit refresh. In-order delivery per VC at one payload a
-  cycle. A stalled consumer holds up another VC whose consumer is ready at
-  least once in every 8 cycles for at most 23 cycles in the shipped build
-  (proved, against a specified 20, see Known issues).
+  all VCs, and a credit refresh. Beside `tx_credit`, `tx_credit_two` says
+  that a VC has at least two credits, so a transaction layer can commit a
+  new payload of a VC in the cycle one is sent.
+- In-order delivery per VC at one payload a cycle. A consumer's ready, once
+  high, stays high until a payload of its VC transfers. The layer switches
+  at once to a VC with a valid head and its ready high, round robin among
+  those, so such a VC transfers within max(`NUM_VC` − 1, 1) cycles, proved
+  at `NUM_VC` 1 to 4. A consumer that breaks the rule loses, duplicates or
+  reorders nothing, and only the bound is void.
 - The quiesce acknowledgement that the LPM's L1 handshake waits for, held
   low while anything is in flight, owed or presented.
 - APB3 registers with interrupt status and event counters, and a C header,
@@ -292,11 +307,13 @@ a Python flit-channel model and in unit benches (see `doc/rpl_test_plan.rst`).
 
 The INIT exchange, selective replay with lost, corrupt and dropped flits,
 lost ACK and NAK flits, the retry limit and the credit refresh are
-model-checked in Murphi (`make model`, outside CI). The receive buffer, the
-replay buffer and the link control's credits are proved with SymbiYosys at
+model-checked in Murphi (`make model`, outside CI). The receive buffer's
+order and wait bound at `NUM_VC` 1 to 4, the replay buffer and the link
+control's credits with the two-credit level are proved with SymbiYosys at
 small sizes, and the sequence tracker for 10 cycles from reset (`make
 formal`). Each proved property also runs as a concurrent assertion in every
-simulation.
+simulation, and the consumer rule is asserted on the port in every run that
+holds the layer.
 
 ### Integration notes
 
@@ -306,9 +323,12 @@ simulation.
 - Reset the layer together with its LPM. A reset of the layer alone while
   the link stays up is not supported (interface specification, section
   Reset).
-- Each VC's `m_rx_ready` must not depend on `m_rx_valid` or `m_rx_vc`, and
-  should come from a register, because it reaches the receive RAM's read
-  address in the same cycle.
+- Each VC's `m_rx_ready` must not depend on `m_rx_valid`, `m_rx_vc` or
+  `m_rx_data`, and once high it must stay high until a payload of that VC
+  transfers, the layer is flushed or it is reset. It reaches the receive
+  RAM's read address in the same cycle. The interface specification,
+  section Integration, gives the timing split at both boundaries, with
+  Olivares-LPM and with Olivares-MTL, and the constraints use it.
 - `ll_quiesce_ack` depends on `s_tx_valid` and `ll_quiesce_req` in the same
   cycle, so that a payload presented in the LPM's commit cycle withdraws
   the L1 entry.
@@ -325,8 +345,8 @@ values.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
-| Logic, RAM macros aside, ASAP7 | under 110,000 cells and 5,000 flops | 61,378 cells, 3,711 flops | `make synth-rpl` |
-| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +212.4 ps (before the received-flit paths were restructured: −141.8 ps at this aim, +112.6 ps only at an aim of 93 % of the period) | `make synth-rpl` |
+| Logic, RAM macros aside, ASAP7 | under 110,000 cells and 5,000 flops | 62,720 cells, 3,707 flops | `make synth-rpl` |
+| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +62.1 ps, with the transaction-layer ports at the split of the interface specification | `make synth-rpl` |
 | RAM macros | few enough for the flow's macro placer | 10 `fakeram7_256x256` (replay), 39 `fakeregfile_128x64` (receive) | `make synth-rpl` |
 | Transmit path alone (`olv_rpl_tx` with its CRC) | no negative slack | 29,525 cells, 2,561 flops, +587.7 ps | `make synth-rpl-tx` |
 | Receive path alone (receive check, sequence tracker, receive buffer) | no negative slack | 22,144 cells, 540 flops, 39 macros, +412.2 ps | `make synth-rpl-rx` |
@@ -336,20 +356,21 @@ values.
 | Single corrupt flit, presentation to delivery | 2*L* + `ACK_DELAY` + 16 = 64 cycles | 40 cycles | `make test` |
 | Lost tail without a drop report, presentation to delivery | 3*L* + 2 × `ACK_DELAY` + 24 = 104 cycles | 73 cycles | `make test` |
 | INIT, both ends enabled, to `tl_up` at both | `INIT_INTERVAL` + 2*L* + 8 = 104 cycles | 57 to 89 cycles | `make test` |
-| Receive VC progress beside a stalled VC | 10 × `NUM_VC` = 20 cycles | 11 cycles | `make test` |
-| Receive VC progress, worst case over consumers ready once in every 8 cycles (`NUM_VC` 2, regions of 4 slots) | 10 × `NUM_VC` = 20 cycles | 23 cycles (the proved worst case), not met (see Known issues) | `make formal` |
-| Self-checking tests, pair bench and unit benches | all pass | 648 passed, 0 failed, none marked known (86 runs, four on the RAM macro mappings) | `make test` |
+| Receive wait, a VC with a valid head and its ready high, to its transfer | max(`NUM_VC` − 1, 1) cycles | longest seen 1, 1, 2 and 3 cycles at `NUM_VC` 1 to 4 (`test_rpl_wait`, builds rpl_vc1, rpl, rpl_vc3, rpl_vc4) | `make test` |
+| Receive wait bound, all consumers keeping the rule | max(`NUM_VC` − 1, 1) cycles | proved by k-induction at `NUM_VC` 1 to 4, and reached by a cover task at each | `make formal` |
+| `tx_credit_two` against the bench's credit model, every cycle | equal | equal on rpl, rpl_vc4 and rpl_small (`test_rpl_credit_two`), and proved beside the credits (`rpl_link_prove`) | `make test`, `make formal` |
+| Self-checking tests, pair bench and unit benches | all pass | 753 passed, 0 failed, none marked known (103 runs, six on the RAM macro mappings) | `make test` |
 | Self-checking tests, stack bench | all pass | 31 passed, 0 failed (15 runs, all at full width, one on the RAM macro mappings) | `make test` |
-| Formal proofs of Olivares-RPL | every one passes | 9 of 10 jobs pass: 3 k-induction proofs, 1 PDR proof, 1 proof bounded to 10 cycles and 4 cover tasks, and `rpl_rxbuf_progress` fails, marked known (see Known issues) | `make formal` |
-| Line coverage of `rtl/olv_rpl*.v` | 90 % | 100 % (322 of 322), with the CRC's elaboration-time functions excluded | `make coverage` |
-| Branch coverage of `rtl/olv_rpl*.v` | 90 % | 100 % (242 of 242) | `make coverage` |
-| Cover points (checker `cover property` and testbench) | every one hit | 48 of 49 checker points and 22 of 22 testbench points hit, and the one-port RAM's `read_after_write` excluded as unreachable | `make coverage` |
-| Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent (m43, m45, m63), 1 waived (m60); rows m34, m37 and m41 left the count because their lines are gone, and m62 to m64 were drawn in their place | `make mutants` |
-| Setup WNS and TNS at WC, BC | 0 ps or more | +336.8 ps and 0 ps at WC, +485.9 ps and 0 ps at BC | `make pnr` |
-| Hold WNS at WC, BC | 0 ps or more | +38.0 ps at WC, +29.4 ps at BC | `make pnr` |
-| Routing | every net routed, no router DRC violation | 116,075 nets routed, none open, 3 violations (not met; 0 on the RTL before the `ID` value changed, see Known issues) | `make pnr` |
-| Die, cell and macro area | none | die 320 x 320 um (102,400 um2), cells 12,158 um2 (20.0 % of the core beside the macros), 49 macros 38,885 um2 | `make pnr` |
-| Routed netlist against the RTL, macros compared at their pins | equivalent | equivalent, with the 49 macros compared at their pins | `make pnr` |
+| Formal proofs of Olivares-RPL | every one passes | 18 of 18 jobs pass: 10 k-induction proofs, 1 proof bounded to 10 cycles and 7 cover tasks, none marked known | `make formal` |
+| Line coverage of `rtl/olv_rpl*.v` | 90 % | 100 % (308 of 308), with the CRC's elaboration-time functions excluded | `make coverage` |
+| Branch coverage of `rtl/olv_rpl*.v` | 90 % | 100 % (236 of 236) | `make coverage` |
+| Cover points (checker `cover property` and testbench) | every one hit | 51 of 52 checker points and 24 of 24 testbench points hit, and the one-port RAM's `read_after_write` excluded as unreachable | `make coverage` |
+| Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 25 killed, 5 proved equivalent (m43, m45, m63, m95, m96), none waived; rows m34, m37, m41, m47, m52 and m60 left the count because their lines are gone, and m62 to m64 and m95 to m97 were drawn in their place | `make mutants` |
+| Setup WNS and TNS at WC, BC | 0 ps or more | +105.1 ps and 0 ps at WC, +193.2 ps and 0 ps at BC | `make pnr` |
+| Hold WNS at WC, BC | 0 ps or more | +59.6 ps at WC, +25.2 ps at BC | `make pnr` |
+| Routing | every net routed, no router DRC violation | 116,931 nets routed, none open, 0 violations | `make pnr` |
+| Die, cell and macro area | none | die 320 x 320 um (102,400 um2), cells 12,307 um2 (20.3 % of the core beside the macros), 49 macros 38,885 um2 | `make pnr` |
+| Routed netlist against the RTL, macros compared at their pins | equivalent | equivalent in 30 s (the synthesized netlist against the RTL with the CRC trees checked alone, then the routed netlist against the synthesized one), against a budget of 7,200 s | `make pnr` |
 | Gate-level pair test of the synthesized netlist, both layers, from unknown flops (`test_rpl_perf` `corrupt_recovery`, seed 1) | passes | passed: 382 payloads in 4,331 ns (about 1,080 cycles), each corrupt and dropped flit delivered after 40 cycles | `make pnr-rpl-gate` |
 | Control outputs after reset from unknown flops | all known | all known for 64 cycles after reset, synthesized and routed netlist | `make pnr-rpl-xstart` |
 
@@ -357,26 +378,25 @@ Synthesis per unit (`make synth-rpl`, ASAP7 RVT, slow corner):
 
 | Unit | Cells | Flops |
 |---|---|---|
-| Transmit (`olv_rpl_tx`, with its CRC tree) | 25,762 | 2,561 |
-| Receive check (`olv_rpl_rx`, with its CRC tree) | 26,483 | 1 |
-| Sequence tracker (`olv_rpl_seq`) | 4,106 | 325 |
-| Register file (`olv_rpl_regs`) | 1,572 | 315 |
-| Receive buffer (`olv_rpl_rxbuf`, its 39 macros counted as cells) | 1,421 | 214 |
-| Link control (`olv_rpl_link`) | 1,219 | 201 |
-| Replay buffer (`olv_rpl_replay`, its 10 macros counted as cells) | 843 | 94 |
+| Transmit (`olv_rpl_tx`, with its CRC tree) | 35,073 | 2,561 |
+| Receive check (`olv_rpl_rx`, with its CRC tree) | 18,329 | 1 |
+| Sequence tracker (`olv_rpl_seq`) | 4,323 | 325 |
+| Register file (`olv_rpl_regs`) | 1,560 | 315 |
+| Receive buffer (`olv_rpl_rxbuf`, its 39 macros counted as cells) | 1,339 | 208 |
+| Link control (`olv_rpl_link`) | 1,277 | 203 |
+| Replay buffer (`olv_rpl_replay`, its 10 macros counted as cells) | 847 | 94 |
 | Top | 21 | 0 |
 
 Synthesis aims at the full 3,125 ps period. The worst path runs from
-`s_flit_data` through the receive CRC check and the INIT decode into the
-layer's flush, and on to the freed count last sent for VC 0 in the link
-control. Nets with many readers that are not register inputs, such as the
-flush, are left unbuffered until layout, so the reported slack can differ
-from the synthesis tool's own layout estimate (+281 ps on this run). See
-`tools/` for the tool and its settings.
+`s_tx_valid`, which Olivares-MTL may drive as late as 1,425 ps, through the
+transmit CRC into the output flit register (+62.1 ps). Nets with many readers that
+are not register inputs, such as the flush, are left unbuffered until
+layout, so the reported slack can differ from the synthesis tool's own
+layout estimate (+33 ps on this run). See `tools/` for the tool and its
+settings.
 
-The layout figures come from `make pnr` on the release RTL. The layout
-took 7 minutes on four cores, and the equivalence check about 6,440 s of
-its 7,200 s budget on four threads (see Known issues).
+The layout figures come from `make -j2 pnr` on the release RTL: 334 s for
+the layout and 30 s for the equivalence check, four threads each.
 
 ### Layout
 
@@ -409,8 +429,14 @@ violations, about 2,800 of them on six such macros. A hook after macro
 placement (`syn/layout_macro_pins.tcl`) now moves every macro by less than
 half a track so that its pins lie halfway between two M5 tracks. The
 second run ended with 2 violations, the run after the received-flit paths
-were restructured with none, and the run on the release RTL with 3, all at
-one pin of a receive-buffer macro (see Known issues).
+were restructured with none, and the run on the release 1.0 RTL with 3, all
+at one pin of a receive-buffer macro. Those came from the router reaching a
+register-file pin from the M5 track 36 nm inside the macro, which put an M4
+patch beside the macro's VDD rail. Blocking M4 over the rails left about
+14,500 violations. The hook now blocks M5 for signal nets over the 76 nm gap
+between each macro's pins and its obstruction instead, and the layout ends
+with 0 violations on the 1.0 netlist, on the 1.1 netlist and on a copy of
+it with another `ID` value.
 
 As for Olivares-LPM, port delays count from the clock at our own flops,
 and the reset is timed from clock tree synthesis on. The constraint file
@@ -418,20 +444,28 @@ gives the reason for each value.
 
 | Ports | Maximum delay outside | Minimum | Reason |
 |---|---|---|---|
-| `s_flit_valid`, `s_flit_data`, `m_flit_ready`, `ll_quiesce_req`, `ll_link_up`, `ll_rx_drop` | 400 ps | 30 ps | Olivares-LPM drives them from its registers through at most a few gates |
-| `m_rx_ready` | 400 ps | 30 ps | from a register (Integration notes) |
-| `s_tx_valid`, `s_tx_vc`, `s_tx_data`, APB inputs, `rst_n` | 625 ps | 30 ps | not specified, so a fifth of the period as in synthesis |
-| `m_flit_valid`, `m_flit_data`, `s_flit_ready`, `ll_retrain_req` | 2,500 ps | −20 ps | Olivares-LPM is timed with its inputs arriving 625 ps after the clock |
-| `ll_quiesce_ack` | 1,600 ps | −20 ps | combinational from `s_tx_valid`, and the LPM's own path from this pin takes at most 1,547 ps at WC |
-| transaction-layer and APB outputs, `irq` | 625 ps | −20 ps | not specified, so a fifth of the period |
+| `s_flit_data` | 600 ps | 30 ps | the LPM's flit register through an inverter (interface specification, section Integration) |
+| `m_flit_ready` | 1,050 ps | 30 ps | the LPM forms its `s_tx_ready` from a PHY input, and the path goes on through us and Olivares-MTL in the same cycle |
+| `s_flit_valid`, `ll_quiesce_req`, `ll_link_up`, `ll_rx_drop` | 1,100 ps | 30 ps | the LPM gates some with its reset |
+| `s_tx_vc` | 800 ps | 30 ps | Olivares-MTL split (interface specification, section Integration) |
+| `s_tx_valid`, `s_tx_data` | 1,425 ps | 30 ps | raised by Olivares-MTL only with our `s_tx_ready` |
+| `m_rx_ready` | 1,250 ps | 30 ps | formed by Olivares-MTL from its consumers' readies in the same cycle |
+| APB inputs, `rst_n` | 625 ps | 30 ps | not specified, so a fifth of the period as in synthesis |
+| `m_flit_valid`, `m_flit_data`, `s_flit_ready`, `ll_retrain_req` | 2,500 ps | −20 ps | due at the LPM by 625 ps, from our registers |
+| `ll_quiesce_ack` | 1,425 ps | −20 ps | combinational from `s_tx_valid`, due at the LPM by 1,700 ps |
+| `s_tx_ready` | 1,775 ps | −20 ps | combinational from `m_flit_ready` and `s_tx_vc`, due at Olivares-MTL by 1,350 ps |
+| `tx_credit`, `tx_credit_two`, `m_rx_valid`, `m_rx_vc`, `m_rx_data`, `tl_up`, `tl_flushed` | 2,500 ps | −20 ps | due at Olivares-MTL by 625 ps, from our registers and the receive RAM |
+| APB outputs, `irq` | 625 ps | −20 ps | not specified, so a fifth of the period |
 
 An output delay of 2,500 ps means that the output must reach the pin
 625 ps after the clock. The minimum delays stand for a launching flop at
 the pin (34 ps of clock-to-Q at BC) and a capturing flop with 20 ps of
-hold. In the release run the worst setup path at WC leaves the output
-register of the transmit unit for `m_flit_data` (+336.8 ps), whose
-constraint gives 2,500 ps to Olivares-LPM. The clock
-tree is about 600 ps deep at WC.
+hold. In the release run the worst setup path at WC runs from
+`m_flit_ready` to `s_tx_ready` (+105.1 ps), which the two splits leave
+300 ps from pin to pin. With 150 ps the same path missed by 54.5 ps in one
+layout run and met by 7.4 ps in another, as the two pins landed nearer or
+farther apart, and with 125 ps `s_tx_valid` to `ll_quiesce_ack` missed by
+53.4 ps, so both pin-to-pin paths now have room for their wire.
 
 ### Stack bench
 
@@ -460,31 +494,15 @@ and every stack run is full width.
 None of these loses, duplicates or reorders a payload that the interface
 specification says is delivered.
 
-- The receive switching bound of 10 × `NUM_VC` cycles is not met. The
-  proof `rpl_rxbuf_progress` finds a VC whose ready is high once in every
-  8 cycles and whose payload waits 23 cycles at `NUM_VC` 2, against 20. Its
-  ready comes one cycle before another VC's 8-cycle hold ends, and the
-  switch then waits for its next ready. `rpl_rxbuf_bound` proves 23 cycles
-  the worst case of the shipped build (regions of 4 slots in the proof).
-  The failing proof stays in `make formal`, marked known, and the checker's
-  `a_progress` asserts the specified bound in every simulation, where no
-  run has hit the case. At `NUM_VC` 3 and 4, which are test builds and not
-  shipped, runs of the proof by hand found waits beyond 62 and 100 cycles,
-  and whether a VC can be passed over for ever there was not settled.
-- The release netlist's layout ends with 3 router DRC violations (`make
-  pnr`), all at one pin of a receive-buffer macro on M4 (spacing to the
-  macro's supply rail), so its sign-off is not met. Every net is routed and
-  timing is met at both corners. The same flow on the RTL one commit
-  earlier, which differs only in the `ID` register's value, met every
-  sign-off check with 0 violations. The two layout runs before the macro
-  pin hook and before the restructured received-flit paths ended with
-  3,287 and 2 violations. We made no further attempt.
-- The equivalence check of the routed netlist took about 6,440 s of its
-  7,200 s budget on four threads of a shared machine, so on a slower
-  machine it can end without an answer, which fails `make pnr`.
-- The synthesis margin depends on the tool's random draw. The same RTL gave
-  +201.0, +59.6 and +264.7 ps with three seeds of the synthesis command, a
-  probe outside the make targets. The clock was met at every seed.
+- The synthesis margin depends on the tool's random draw. The release 1.0
+  RTL gave +201.0, +59.6 and +264.7 ps with three seeds of the synthesis
+  command, a probe outside the make targets. The clock was met at every
+  seed. The probe was not repeated on release 1.1.
+- The paths that cross the layer from pin to pin (`m_flit_ready` to
+  `s_tx_ready`, `s_tx_valid` to `ll_quiesce_ack`) depend on where the
+  router puts the pins, which no constraint fixes. The split gives them
+  300 and 275 ps. The LPM–RPL split is in the layout constraints only, and
+  synthesis gives those ports a fifth of the period.
 - `make formal` proves four units alone at small sizes. The receive check,
   the transmit unit, the register file and the top are not proved, and the
   sequence tracker's proof is bounded to 10 cycles from reset, because no
@@ -500,25 +518,24 @@ specification says is delivered.
   checkers and `test_rpl_traffic` caught the two copies.
 - The RAM macro mappings read the last read address again in every idle
   cycle to hold their data, which narrows the wrappers' contract (design
-  description, RAM wrappers). They are simulated in five runs of
+  description, RAM wrappers). They are simulated in seven runs of
   `make test`, on our own models of the four macros (`dv/models`):
-  `test_rpl_traffic` and `test_rpl_replay` on the shipped and the small
-  build, and `test_stack_traffic`, each with seed 1 (builds `rpl_macro`,
-  `rpl_small_macro` and `stack_macro`). Every other run uses the
+  `test_rpl_traffic` and `test_rpl_replay` on the shipped, the small and
+  the 256-entry build (whose receive mapping has two banks), and
+  `test_stack_traffic`, each with seed 1 (builds `rpl_macro`,
+  `rpl_small_macro`, `rpl_rx256_macro` and `stack_macro`). Every other run uses the
   behavioural wrappers. The models return unknown data after an idle cycle
   or a write, because the Liberty and LEF views give no read data outside
   a read, and the polarity of the enables and of the register file's write
   mask is assumed. The simulator starts the layer in two states, where an
   unknown read word becomes a drawn value.
-- In a four-state simulation of the RTL, the top checker's
-  `control_outputs_known` fired once per port at 3 ns, in the first cycle
-  of reset. This was seen once and not looked into. The tests run in two
-  states, and the gate-level reset check from unknown flops passes.
-- The layout takes 400 ps for the LPM's outputs on the LPM side, which
-  Olivares-LPM's own constraints do not promise (they let its outputs
-  arrive as late as 2,500 ps). A top level that joins the two blocks must
-  check those paths. The macros' Liberty views have one corner, which the
-  layout uses at WC and BC alike.
+- The macros' Liberty views have one corner, which the layout uses at WC
+  and BC alike.
+- No top-level test has a consumer that breaks the receive rule, because
+  the assertion of the rule on the port stops the run. That case runs in the
+  receive buffer's unit bench (`test_rule_broken`), where out-of-phase
+  readys kept the layer switching for about 400 cycles with no transfer and
+  everything was delivered once they stopped.
 - Taken out of a copy of the Murphi model, five protection rules leave the
   copy passing (NAK from the next unseen number, the idle-sender ACK, the
   replay on link-up, the coalesced NAK range, the retry count cleared on
@@ -541,8 +558,201 @@ specification says is delivered.
 |---|---|---|---|
 | rpl | `rtl/olv_rpl.f` | `NUM_VC=2`, `REPLAY_DEPTH=128`, `RX_DEPTH=128` | yes |
 | rpl_vc1 | `rtl/olv_rpl_vc1.f` | `NUM_VC=1` | no, tested |
+| rpl_vc3 | `rtl/olv_rpl_vc3.f` | `NUM_VC=3` | no, tested |
 | rpl_vc4 | `rtl/olv_rpl_vc4.f` | `NUM_VC=4` | no, tested |
 | rpl_small | `rtl/olv_rpl_small.f` | `REPLAY_DEPTH=32`, `RX_DEPTH=32` | no, tested |
+| rpl_rx256 | `rtl/olv_rpl_rx256.f` | `RX_DEPTH=256` | no, tested on the macro mappings |
+
+## Olivares-MTL
+
+In development, not released. The `ID` register reads 0x4D540001.
+
+Olivares-MTL is the memory-semantic transaction layer of one port, on top of
+Olivares-RPL and on the same clock and reset. It carries remote loads,
+stores and atomics between the local on-die fabric and the peer port's
+memory, and its main job is ordering: what the peer's memory sees, and in
+what order, for every request this port sends. Each port is a requester and
+a completer. Requests travel on VC 0 of the replay layer and responses on
+VC 1, so a response never waits behind a request.
+
+```
+      s_req      m_rsp                     s_tx (flit, VC) ^     | m_rx (flit, VC)
+        |          ^                                       |     v
+  +----------------------+  requests  +-----------------+  |  +----------------+
+  | olv_mtl_req          |----------->| olv_mtl_tx      |--+  | olv_mtl_rx     |
+  | checks, tags, IDs,   |            | 4 slots per VC, |     | flit register  |
+  | timeouts, responses  |<-----+     | 1 data field    |     | per VC, checks |
+  +----------------------+      |     +-----------------+     +----------------+
+                                |              ^ responses        |         |
+  +--------------+              +--------------|------------------+ VC 1    | VC 0
+  | olv_mtl_regs | -> irq                      |                            v
+  | APB3         |                      +-------------+  +----------------+ |
+  +--------------+                      | olv_mtl_cpl |<-| olv_mtl_hazard | |
+                                        | issue stage |->| entries, fence | |
+                                        +-------------+  +----------------+ |
+                                          |     ^     ^---------------------+
+                                          v     |
+                                   m_mem_req  s_mem_rsp   (local memory)
+```
+
+### Features
+
+Everything below is exercised by `make test`, on two layers joined through
+a Python model of the replay layer's transaction-layer interface, in unit
+benches of the packer, the requester, the receive unit and the completer,
+and on two complete ports in the stack bench (see `doc/mtl_test_plan.rst`).
+
+- Reads and writes of 1 to 4 lines of a 256-byte block, writes with a byte
+  mask, and atomics (ADD, SWAP, CAS, AND, OR, XOR, signed and unsigned MIN
+  and MAX at 32 and 64 bits) performed by the memory. Data is block-aligned
+  everywhere and never rotated.
+- Four 104-bit header slots and four 512-bit data lanes per flit. Requests
+  and responses of different blocks share a flit when their lanes don't
+  overlap, and the packer keeps one open flit per VC with one shared data
+  field, taken only with a credit for its flit (`tx_credit`, or
+  `tx_credit_two` in the cycle a flit of that VC is sent).
+- The ordering contract of the interface specification: requests of one
+  port reach the peer's completer in order, requests that overlap in a line
+  and are not both reads take effect in order, ordered requests are fences,
+  and every accepted request gets exactly one response.
+- `NUM_TAGS` requests outstanding per port with a completion timeout,
+  quarantine of timed-out tags until their late response, LINK_RESET on a
+  flush of the replay layer, LINK_DOWN, BAD_REQUEST, and a timeout for a
+  request that waits at `s_req`.
+- `CPL_DEPTH` requests at local memory, issued in arrival order with a
+  conservative conflict check a cycle ahead, an aperture check, orphans
+  after a flush, and no issue after a reset until `mem_idle` is seen.
+- Malformed messages dropped and counted, APB3 registers with interrupt
+  status, twelve event counters and a C header, `sw/olv_mtl_regs.h`.
+
+The message protocol between two ports and the completer's issue pipeline
+are model-checked in Murphi (`make model`, outside CI), each rule that the
+models showed to be needed has a test, and the units carry concurrent
+assertions on their handshakes, tables and invariants in every simulation.
+
+### Integration notes
+
+- Connect it by name to an Olivares-RPL of release 1.1 or later with
+  `NUM_VC` 2. Reset it together with its Olivares-RPL and Olivares-LPM, and
+  with the local agents' record of requests outstanding on this port. The
+  memory is not reset, which `mem_idle` covers.
+- The memory performs atomics itself, where every port of the die and every
+  local agent meet. `mem_idle` must be low from the cycle a request is
+  taken on `m_mem_req` until its response has been taken.
+- The local agents take responses without waiting for a request to be
+  accepted, and the memory returns responses without waiting for a new
+  request to be accepted.
+- After reset requests are answered with LINK_DOWN and the completer
+  answers ADDRESS_ERROR until software sets `CTRL` and the aperture.
+- The interface specification, section Integration rules, gives the timing
+  split at the boundary with Olivares-RPL, which both blocks' constraints
+  use.
+
+### Results
+
+Measured on the default build (`NUM_TAGS` 256, `ID_W` 10, `CPL_DEPTH` 64)
+by the make target named beside each figure. Throughput and latency come
+from `test_mtl_perf` on the pair bench, with the replay-layer model taking a
+flit every cycle and `PACK_WAIT` 4.
+
+| Target | Limit | Measured | Make target |
+|---|---|---|---|
+| Logic, ASAP7 | under 45,000 cells and 16,000 flops | 61,885 cells, 19,310 flops, not met (see Known issues) | `make synth-mtl` |
+| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +36.2 ps, worst path `s_tx_ready` to `s_tx_valid` through two cells, with the ports at the split of the interface specification (the synthesis tool's own layout estimate misses by 37 ps) | `make synth-mtl` |
+| One-way 256-byte writes, flits with data | at least 97 % | 100.0 % | `make test` |
+| One-way 256-byte reads, flits with data | at least 97 % | 100.0 % | `make test` |
+| Both ports reading from each other, flits with data in each direction | at least 75 % | 75.0 % | `make test` |
+| Both ports writing to each other | at least 75 % | 79.9 % | `make test` |
+| Messages a cycle on `s_req`, `m_rsp`, `m_mem_req` and `s_mem_rsp`, one way | 1 | 1.000 on each | `make test` |
+| `s_req` handshake to `s_tx_valid`, idle link | 1 cycle | 1 cycle | `make test` |
+| `m_rx` transfer to `m_rsp_valid` or `m_mem_req_valid` | at most 2 cycles | 2 cycles | `make test` |
+| `s_mem_rsp` handshake to `s_tx_valid`, idle link | 1 cycle | 1 cycle | `make test` |
+| Writes with 3 credits per VC (review row M1) | 1 flit a cycle | 1.00, all with data | `make test` |
+| Self-checking tests, pair, unit and stack benches | all pass | 211 passed, 0 failed, none marked known (41 runs of the pair and unit benches), and 4 passed in the 2 runs of the stack bench of two complete ports | `make test` |
+| Murphi models | pass within five minutes each | `mtl_issue` 251,902 states, `mtl` 394,592, `mtl_order` 691,172, `mtl_m1` 19,041, 2 min 31 s in all; the copies without the two-credit rule, the conflict-vector rules and the `mem_idle` rule fail | `make model` |
+| Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 28 killed, 2 proved equivalent (m76, m92), none waived (rows m65 to m94)  | `make mutants` |
+
+Synthesis per unit (`make synth-mtl`, ASAP7 RVT, slow corner):
+
+| Unit | Cells | Flops |
+|---|---|---|
+| Requester (`olv_mtl_req`) | 27,848 | 6,967 |
+| Receive (`olv_mtl_rx`) | 9,776 | 4,792 |
+| Hazard table (`olv_mtl_hazard`) | 8,770 | 2,081 |
+| Transmit packer (`olv_mtl_tx`) | 7,789 | 2,750 |
+| Completer (`olv_mtl_cpl`) | 6,058 | 2,383 |
+| Register file (`olv_mtl_regs`) | 1,574 | 337 |
+| Top | 70 | 0 |
+
+The flops above the plan's estimate of about 14,300 are the requester's
+2,048-bit response data register, the completer's copy of a request's data
+and mask in its issue stage (2,304 flops) and the per-tag state, which is
+2,304 flops rather than about 1,300.
+
+`make synth-port` synthesizes one whole port, Olivares-MTL over
+Olivares-RPL over Olivares-LPM joined by name in `syn/olv_port.v`, with the
+RPL's RAMs as macros, and times the paths between the blocks against the
+split of the interface specifications. On the release RTL it gives
+150,520 cells without the 49 macros and 32,004 flops, with +92.6 ps of
+setup slack inside Olivares-MTL. Every boundary path of a block's own
+flops meets the split. `m_rx_ready` leaves Olivares-MTL by 1,157 ps against
+its 1,250 ps, and reaches the replay layer's receive RAM address with
+1,026 ps to spare.
+
+### Known issues
+
+None of these loses, duplicates or reorders a request or a response that
+the interface specification says is delivered, and none is a hang.
+
+- The logic budget is missed: 61,885 cells and 19,310 flops against under
+  45,000 and 16,000 (`make synth-mtl`). Two attempts were made. The first
+  design is the figure above. The second dropped the requester's response
+  data register and read the data from the receive unit's VC 1 register
+  instead (55,787 cells, 17,327 flops), but then a flit of one READ_DATA
+  could arrive only every second cycle, which halved one-way read
+  throughput at `m_rsp` and gave 56 % data flits with both ports reading,
+  so it was not taken. The completer's copy of data and mask is what lets
+  it issue one request a cycle with its checks a cycle ahead.
+- Both ports reading from each other put data in exactly 75.0 % of the
+  flits, the limit, because a flit of header-only READs yields for
+  `PACK_WAIT` cycles and then goes with three READs.
+- Coverage is not measured for this block: its runs are left out of
+  `make coverage`, and it has no SymbiYosys proofs (`make formal`). The
+  unit benches of the packer, the requester and the completer reached every
+  line and branch of their units in Verilator coverage builds run by hand,
+  outside any make target, and the checkers' assertions are not proved.
+- The Murphi models are cut down to stay under five minutes: faults with
+  one request per port, ordering without faults, M1 with a fixed request
+  sequence, and one completer entry per port in the protocol model, one
+  block of two lines in the issue model. They leave out several messages
+  per flit, the send policy, lanes and masked writes, memory errors,
+  LINK_DOWN, BAD_REQUEST, the timeout at `s_req` and the false conflicts of
+  the 12-bit block match (interface specification, section Model-checked
+  cases).
+- Tag exhaustion runs only on the default build, because the reference
+  model tells requests apart by their local ID and the small build has 16
+  IDs for 32 tags.
+- The pair bench compares `CNT_REQUEST`, `CNT_COMPLETION`,
+  `CNT_ADDRESS_ERROR`, `CNT_MEMORY_ERROR`, `CNT_MALFORMED` and
+  `CNT_LATE_RESPONSE` only in runs without a flush or a reset, and does not
+  check the response port's turn-taking or the completer's entry choice,
+  which the units' benches and checkers do.
+- In `make synth-port`, paths from `rst_n` through the gates that hold
+  outputs low in reset reach the boundary after the split: `m_rx_ready` at
+  1,301 ps against 1,250, and three Olivares-LPM outputs to the replay
+  layer at 1,134 to 1,203 ps against 1,100. The reset is left untimed
+  until it is buffered in layout, and the stacked port is not laid out.
+- The stack bench sends no malformed flits, reaches no completion timeout
+  and runs no RAM macro build. It treats a flush at either end as losing
+  every payload still on the way in both directions, which holds because
+  every flush there comes from a peer reset.
+
+### Builds
+
+| Build | File list | Top parameters | Shipped |
+|---|---|---|---|
+| mtl | `rtl/olv_mtl.f` | `NUM_TAGS=256`, `ID_W=10`, `CPL_DEPTH=64` | yes |
+| mtl_small | `rtl/olv_mtl_small.f` | `NUM_TAGS=32`, `ID_W=4`, `CPL_DEPTH=8` | no, tested |
 
 ## Running the checks
 
@@ -551,10 +761,12 @@ make lint elab test coverage formal mutants
 ```
 
 - `make lint` runs Verilator (`--lint-only -Wall`) and slang on each build
-  of both blocks. Waivers, each with its reason, are in
-  `rtl/olv_lpm_lint.vlt` and `rtl/olv_rpl_lint.vlt` (which has none).
-- `make elab` has synthesis read each shipped build of both blocks and
-  refuse latches, combinational loops, undriven and multiply driven nets.
+  of the three blocks, and the formatter's check on every RTL and synthesis
+  view. Waivers, each with its reason, are in `rtl/olv_lpm_lint.vlt`,
+  `rtl/olv_rpl_lint.vlt` (which has none) and `rtl/olv_mtl_lint.vlt`.
+- `make elab` has synthesis read each shipped build of Olivares-LPM and
+  Olivares-RPL and both Olivares-MTL builds, and refuse latches,
+  combinational loops, undriven and multiply driven nets.
 - `make test` runs every line of `dv/tests.list` and of each
   `dv/unit/*/tests.list` on the simulator in parallel, with the bound
   checkers of `dv/checkers` compiled in, and ends with one line
@@ -566,11 +778,17 @@ make lint elab test coverage formal mutants
   worst setup slack to `build/synth/summary.txt`. `make synth-rpl` does the
   same for Olivares-RPL, with its RAMs mapped to macros, and also lists the
   macros (`build/synth_rpl/summary.txt`). `make synth-rpl-tx` and
-  `make synth-rpl-rx` take its transmit and receive paths alone. These
-  targets run outside CI.
+  `make synth-rpl-rx` take its transmit and receive paths alone.
+  `make synth-mtl` synthesizes the default Olivares-MTL build, checks it
+  against its logic budget and fails on a miss or on negative slack, and
+  `make synth-mtl-req` (or `-regs`, `-tx`, `-rx`, `-hazard`, `-cpl`) takes
+  one unit alone. `make synth-port` synthesizes the three blocks joined as
+  one port and reports the paths between them. These targets run outside
+  CI.
 - `make coverage` runs the same runs on Verilator with line and branch
   coverage and the checkers' assertions, merges them and writes
-  `build/coverage/coverage.txt`. It fails when either block is below 90 %
+  `build/coverage/coverage.txt`. The runs of Olivares-MTL are left out, so
+  that block is not measured. It fails when either block is below 90 %
   of lines or of branches over its own files (`rtl/olv_lpm*.v`,
   `rtl/olv_rpl*.v`), and when a cover point is never hit: a
   `cover property` of the block's checkers or a `bench.cover` name of the
@@ -585,8 +803,9 @@ make lint elab test coverage formal mutants
 - `make formal` runs every SymbiYosys job of `dv/formal` in parallel and
   prints one line per proof with its engine and depth. A failed,
   undecided or missing proof, or a missing tool, fails the target.
-- `make model` runs the Murphi protocol models of both blocks (rumur,
-  outside CI). `make model-ablate` takes each protection rule of the
+- `make model` runs the Murphi models of the three blocks (rumur, outside
+  CI), with the copies of the Olivares-MTL models that leave a rule out and
+  must fail. `make model-ablate` takes each protection rule of the
   Olivares-RPL model out of a copy and checks that the copy fails, or
   passes where the interface specification says so (about 15 minutes).
 - `make pnr-rpl-gate` and `make pnr-rpl-xstart` synthesize the shipped
@@ -619,14 +838,14 @@ that N jobs run at a time in all, and make prints the output of each step
 whole when the step ends. A failing step fails CI, and the other steps
 still run to their end.
 
-`.ci/run` on a clean clone with an empty HOME passed in 24 minutes on
-8 cores (its make line ended after 1,451 s), against an aim of half an
-hour, while a layout equivalence check used four more threads of the same
-machine. The longest single jobs are two planted-fault proofs (m45 and
-m17, 451 s and 284 s there) and the switching bound proof of Olivares-RPL
-(561 s). With two jobs in place of N, on the same busy machine and before
-the Olivares-RPL proofs were added, the make line took 52 minutes, so a
-2-core machine would pass CI's two-hour limit but not the half-hour aim.
+`.ci/run` on a clean clone with an empty HOME passed on 8 cores, its make
+line ending after 1,364 s (23 minutes) against an aim of half an hour,
+while layouts and synthesis runs used four more threads of the same
+machine. The longest single jobs are the planted-fault proofs of m76
+(609 s) and m45 (386 s), and the planted-fault step took 1,135 s in all.
+An earlier measure with two jobs in place of N, before the Olivares-RPL
+proofs and Olivares-MTL were added, took 52 minutes, so a 2-core machine
+would pass CI's two-hour limit but not the half-hour aim.
 
 `TOP=olv_lpm_regs` (or another unit) runs `lint` and `elab` on that unit
 alone. Every output goes under `build/` (`BUILD=dir` moves it).
@@ -659,17 +878,20 @@ MODULE  TOP  LANE_W  BUILD  SEED  [known]
 
 where `BUILD` is `default`, `no_l0s`, `no_x2` or `no_residency`, or two of
 them as `A/B` for the two ports of the pair testbench, or one of the
-Olivares-RPL builds `rpl`, `rpl_vc1`, `rpl_vc4` and `rpl_small`, whose
-lines take `-` for `LANE_W`, or `stack` for the stack bench. The builds
-`rpl_macro`, `rpl_small_macro` and `stack_macro` are `rpl`, `rpl_small` and
-`stack` with the RAM wrappers' macro mappings of `syn/` and the macro
-models of `dv/models` in place of the behavioural wrappers. A unit bench folder
+Olivares-RPL builds `rpl`, `rpl_vc1`, `rpl_vc3`, `rpl_vc4`, `rpl_small` and
+`rpl_rx256` or the Olivares-MTL builds `mtl` and `mtl_small`, whose lines
+take `-` for `LANE_W`, or `stack` for the stack bench, or `mtl_stack` for the
+stack bench of two ports with all three blocks. The builds `rpl_macro`,
+`rpl_small_macro`, `rpl_rx256_macro` and `stack_macro` are `rpl`,
+`rpl_small`, `rpl_rx256` and `stack` with the RAM wrappers' macro mappings
+of `syn/` and the macro models of `dv/models` in place of the behavioural
+wrappers. A unit bench folder
 holds its cocotb module, the list and any HDL wrapper it needs. The run gets
 the top parameters that its top declares, and the environment variables
 `OLV_SEED`, `OLV_LANE_W` and `OLV_BUILD`. A line marked `known` is a listed
 known issue: its failures are reported but do not fail the target. The run
 is named `MODULE_BUILD_wLANE_W_sSEED` (`test_width_default_w40_s1`), or
-`MODULE_BUILD_sSEED` for Olivares-RPL (`test_rpl_traffic_rpl_s1`), which
-is what `ONLY` matches. `make coverage` runs every line of every list, the
-unit benches included. Each run compiles the bound checkers of its
-own block.
+`MODULE_BUILD_sSEED` for Olivares-RPL and Olivares-MTL
+(`test_rpl_traffic_rpl_s1`), which is what `ONLY` matches. `make coverage`
+runs every line of every list but those of Olivares-MTL, the unit benches
+included. Each run compiles the bound checkers of its own blocks.
