@@ -101,13 +101,10 @@ Requester
 
 The requester keeps per-tag state as four bit vectors, so that finding a
 free tag, the lowest pending LINK_RESET or the lowest pending TIMEOUT is a
-search for the lowest set bit over ``NUM_TAGS`` bits, in the small module
-``olv_mtl_lowest`` that the hazard table uses too. The search ORs every bit
-into all the bits above it in log steps (eight for 256 tags) and keeps the
-set bit with nothing below it. We do not use the two's complement form
+search for the lowest set bit over ``NUM_TAGS`` bits. The search ORs every
+bit into all the bits above it in log steps (eight for 256 tags) and keeps
+the set bit with nothing below it. We do not use the two's complement form
 (``bits & -bits``), because synthesis builds it as a 256-bit carry chain.
-The local answers search once, on the LINK_RESET marks while any is
-pending and on the TIMEOUT marks otherwise.
 
 A tag is FREE when neither ``outstanding_reg`` nor ``quarantined_reg`` is
 set. The local ID and operation of a tag sit in a small register per tag,
@@ -387,7 +384,7 @@ its answer is taken, and the next head loads a cycle later.
 The entry handed out is registered. A new one is chosen in the cycle the
 current one is taken, and in every cycle while none is handed out. The
 choice is the lowest entry that is free before this cycle's memory response,
-other than the one taken now, found by the requester's search module. The
+other than the one taken now, found by a prefix OR like the requester's. The
 search reads only flops. When it finds nothing, the entry whose memory
 response is taken in this cycle goes next, through a multiplexer after the
 search, because ``s_mem_rsp_tag`` arrives too late to go through the search
@@ -507,17 +504,17 @@ registers its own, so its events reach the file a cycle after their cause
 and show a cycle later than the others.
 
 Synthesis of the default build (``make synth-mtl``) at 3,125 ps, slow
-corner, meets the clock with a worst setup slack of +34.6 ps. The boundary
+corner, meets the clock with a worst setup slack of +36.2 ps. The boundary
 ports are constrained to the split in the Integration rules of the
 Olivares-MTL interface specification (``s_tx_ready`` arrives by 1,350 ps,
 ``s_tx_valid`` and ``s_tx_data`` are due by 1,425 ps). The worst path is
 ``s_tx_ready`` to ``s_tx_valid`` through two cells. ``m_rx_ready[0]`` and
-``m_rx_ready[1]`` meet their boundary budget with 176 ps and 340 ps to
+``m_rx_ready[1]`` meet their boundary budget with 205 ps and 206 ps to
 spare, their worst paths starting at ``rst_n`` and ``tl_flushed``. The free
 entry registers, which missed the clock by 169 ps while ``s_mem_rsp_tag``
-went through the search, now have 793 ps to spare (``free_valid_reg``, from
+went through the search, now have 723 ps to spare (``free_valid_reg``, from
 ``s_mem_rsp_tag``). The layout estimate in the same report misses the clock
-by 36 ps.
+by 37 ps.
 
 Area
 ----
@@ -531,38 +528,38 @@ Area
      - Where the flops are
    * - ``olv_mtl_req``
      - 6,967
-     - 27,858
+     - 27,848
      - ID and operation table 3,072, per-tag state and ages 1,792,
        response register 2,062
    * - ``olv_mtl_rx``
      - 4,792
-     - 9,773
+     - 9,776
      - Two flit registers, less header bits never read
    * - ``olv_mtl_tx``
      - 2,750
-     - 7,784
+     - 7,789
      - Eight header slots and the data field, less bits that are always
        zero
    * - ``olv_mtl_cpl``
      - 2,383
-     - 6,076
+     - 6,058
      - Issue stage, 2,304 of it data and mask
    * - ``olv_mtl_hazard``
      - 2,081
-     - 8,842
+     - 8,770
      - 64 entries of 31 bits, the staged copy and conflict vector
    * - ``olv_mtl_regs``
      - 337
-     - 1,569
+     - 1,574
      - Settings, interrupt bits, twelve 16-bit counters and the registered
        events and drops
    * - ``olv_mtl`` (top)
      - 0
-     - 71
+     - 70
      - None. Its cells are buffers and the OR of the two drops.
    * - Total
      - 19,310
-     - 61,973
+     - 61,885
      -
 
 The budget of the architecture plan (under 16,000 flops and 45,000 cells)
@@ -574,7 +571,7 @@ operation per tag). The receive registers, packer, local-ID table and
 completer entries are close to the estimate. The requester has almost half
 of the cells. Besides its flops, the RTL gives it next-state logic for each
 of the 256 tags, two 256-to-1 read multiplexers on the ID table (one for
-link responses, one for local answers) and lowest-bit searches over two
+link responses, one for local answers) and lowest-bit searches over three
 tag vectors.
 
 We also tried to save area by removing the requester's response data

@@ -657,8 +657,8 @@ flit every cycle and `PACK_WAIT` 4.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
-| Logic, ASAP7 | under 45,000 cells and 16,000 flops | 61,973 cells, 19,310 flops, not met (see Known issues) | `make synth-mtl` |
-| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +34.6 ps, worst path `s_tx_ready` to `s_tx_valid` through two cells, with the ports at the split of the interface specification (the synthesis tool's own layout estimate misses by 36 ps) | `make synth-mtl` |
+| Logic, ASAP7 | under 45,000 cells and 16,000 flops | 61,885 cells, 19,310 flops, not met (see Known issues) | `make synth-mtl` |
+| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +36.2 ps, worst path `s_tx_ready` to `s_tx_valid` through two cells, with the ports at the split of the interface specification (the synthesis tool's own layout estimate misses by 37 ps) | `make synth-mtl` |
 | One-way 256-byte writes, flits with data | at least 97 % | 100.0 % | `make test` |
 | One-way 256-byte reads, flits with data | at least 97 % | 100.0 % | `make test` |
 | Both ports reading from each other, flits with data in each direction | at least 75 % | 75.0 % | `make test` |
@@ -676,13 +676,13 @@ Synthesis per unit (`make synth-mtl`, ASAP7 RVT, slow corner):
 
 | Unit | Cells | Flops |
 |---|---|---|
-| Requester (`olv_mtl_req`) | 27,858 | 6,967 |
-| Receive (`olv_mtl_rx`) | 9,773 | 4,792 |
-| Hazard table (`olv_mtl_hazard`) | 8,842 | 2,081 |
-| Transmit packer (`olv_mtl_tx`) | 7,784 | 2,750 |
-| Completer (`olv_mtl_cpl`) | 6,076 | 2,383 |
-| Register file (`olv_mtl_regs`) | 1,569 | 337 |
-| Top | 71 | 0 |
+| Requester (`olv_mtl_req`) | 27,848 | 6,967 |
+| Receive (`olv_mtl_rx`) | 9,776 | 4,792 |
+| Hazard table (`olv_mtl_hazard`) | 8,770 | 2,081 |
+| Transmit packer (`olv_mtl_tx`) | 7,789 | 2,750 |
+| Completer (`olv_mtl_cpl`) | 6,058 | 2,383 |
+| Register file (`olv_mtl_regs`) | 1,574 | 337 |
+| Top | 70 | 0 |
 
 The flops above the plan's estimate of about 14,300 are the requester's
 2,048-bit response data register, the completer's copy of a request's data
@@ -704,7 +704,7 @@ its 1,250 ps, and reaches the replay layer's receive RAM address with
 None of these loses, duplicates or reorders a request or a response that
 the interface specification says is delivered, and none is a hang.
 
-- The logic budget is missed: 61,973 cells and 19,310 flops against under
+- The logic budget is missed: 61,885 cells and 19,310 flops against under
   45,000 and 16,000 (`make synth-mtl`). Two attempts were made. The first
   design is the figure above. The second dropped the requester's response
   data register and read the data from the receive unit's VC 1 register
