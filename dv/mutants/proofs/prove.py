@@ -117,7 +117,7 @@ RPL_MITER = {"m63", "m95", "m96"}
 # The clock gates hold a latch, which eqy would otherwise have to match.
 LIBRARY = {
     "rpl": ("olv_rpl_ram_1p.v", "olv_rpl_ram_1r1w.v", "olv_rpl_clock_gate.v", "olv_rpl_crc.v", "olv_rpl_write_decode.v"),
-    "mtl": ("olv_mtl_clock_gate.v", "olv_mtl_lowest.v"),
+    "mtl": ("olv_mtl_clock_gate.v",),
 }
 
 EQY_JOB = """[gold]
