@@ -100,22 +100,27 @@ module olv_mtl_hazard #(
   reg     [    CPL_W-1:0] free_index_reg;
   reg     [CPL_DEPTH-1:0] free_first;
   wire    [CPL_DEPTH-1:0] free_other;
-  // only the number of the entry is needed here
-  wire    [CPL_DEPTH-1:0] unused_free_first;
-  wire    [    CPL_W-1:0] free_other_index;
+  reg     [CPL_DEPTH-1:0] free_below;
+  reg     [    CPL_W-1:0] free_other_index;
   wire                    freed_now;
   integer                 i;
 
   assign free_other = ~live_reg & ~free_first;
   assign freed_now  = retire && live_reg[retire_index];
 
-  olv_mtl_lowest #(
-      .WIDTH(CPL_DEPTH)
-  ) u_free_pick (
-      .bits   (free_other),
-      .one_hot(unused_free_first),
-      .index  (free_other_index)
-  );
+  // lowest set bit by a prefix OR in log steps, then its number
+  always @(*) begin
+    free_below = free_other << 1;
+    for (i = 1; i < CPL_DEPTH; i = i * 2) begin
+      free_below = free_below | (free_below << i);
+    end
+    free_other_index = {CPL_W{1'b0}};
+    for (i = 0; i < CPL_DEPTH; i = i + 1) begin
+      if (free_other[i] && !free_below[i]) begin
+        free_other_index = free_other_index | i[CPL_W-1:0];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -94,6 +94,35 @@ module olv_mtl_req #(
 
   localparam [LIMIT_W-1:0] LIMIT_MAX = {LIMIT_W{1'b1}};
 
+  // Lowest set bit, one-hot, by a prefix OR in log steps. The two's
+  // complement form becomes a 256-bit carry chain in synthesis.
+  function [NUM_TAGS-1:0] lowest_one;
+    input [NUM_TAGS-1:0] bits;
+    reg     [NUM_TAGS-1:0] below;
+    integer                span;
+    begin
+      below = bits << 1;
+      for (span = 1; span < NUM_TAGS; span = span * 2) begin
+        below = below | (below << span);
+      end
+      lowest_one = bits & ~below;
+    end
+  endfunction
+
+  // index of a one-hot vector
+  function [TAG_W-1:0] one_hot_index;
+    input [NUM_TAGS-1:0] one_hot;
+    integer tag;
+    begin
+      one_hot_index = {TAG_W{1'b0}};
+      for (tag = 0; tag < NUM_TAGS; tag = tag + 1) begin
+        if (one_hot[tag]) begin
+          one_hot_index = one_hot_index | tag[TAG_W-1:0];
+        end
+      end
+    end
+  endfunction
+
   // per-tag state
   reg  [        NUM_TAGS-1:0] outstanding_reg;
   reg  [        NUM_TAGS-1:0] quarantined_reg;
@@ -278,13 +307,8 @@ module olv_mtl_req #(
   // tag free list
   assign free_tags = ~(outstanding_reg | quarantined_reg);
   assign free_any = |free_tags;
-  olv_mtl_lowest #(
-      .WIDTH(NUM_TAGS)
-  ) u_alloc_pick (
-      .bits   (free_tags),
-      .one_hot(alloc_one_hot),
-      .index  (alloc_tag)
-  );
+  assign alloc_one_hot = lowest_one(free_tags);
+  assign alloc_tag = one_hot_index(alloc_one_hot);
 
   // request message
   always @(*) begin
@@ -353,13 +377,8 @@ module olv_mtl_req #(
   assign reset_any = |reset_mark_reg;
   assign timeout_any = |timeout_mark_reg;
   assign tag_wait = reset_any || timeout_any;
-  olv_mtl_lowest #(
-      .WIDTH(NUM_TAGS)
-  ) u_local_pick (
-      .bits   (reset_any ? reset_mark_reg : timeout_mark_reg),
-      .one_hot(local_one_hot),
-      .index  (local_tag)
-  );
+  assign local_one_hot = reset_any ? lowest_one(reset_mark_reg) : lowest_one(timeout_mark_reg);
+  assign local_tag = one_hot_index(local_one_hot);
   assign local_tag_id = id_table[local_tag*ID_W+:ID_W];
 
   // response register arbitration

@@ -7,7 +7,6 @@ rtl/olv_mtl.v
 rtl/olv_mtl_clock_gate.v
 rtl/olv_mtl_cpl.v
 rtl/olv_mtl_hazard.v
-rtl/olv_mtl_lowest.v
 rtl/olv_mtl_regs.v
 rtl/olv_mtl_req.v
 rtl/olv_mtl_rx.v
