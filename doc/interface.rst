@@ -544,8 +544,10 @@ logic. A control block that arrives in a state where this specification
 gives it no meaning is ignored and has no effect. The only exceptions are
 the receive faults listed under Errors.
 
-Every lane that is not active at either width is requested in P1 in L0,
-unless a width change or a guard period keeps it awake.
+In L0 every transmit lane outside the transmit width and every receive lane
+outside the receive width is requested in P1, unless a width change or a
+guard period keeps it awake. The two directions are handled apart, so lane
+2 can be in P0 for transmit at x4 and in P1 for receive at x2.
 
 Training
 --------
@@ -702,8 +704,9 @@ end's ack.
 On leaving, the transmit width is the receive width reported in the peer's
 latest CFG, and the peer's capabilities and tie-break are kept from it
 (``STATUS`` bits 13 and 14). The two directions can settle at different
-widths. The first slot at the new transmit width follows the last CFG. Lanes
-outside the two widths go to P1, transmit lanes through the guard period.
+widths. The first slot at the new transmit width follows the last CFG. Transmit
+lanes outside the transmit width and receive lanes outside the receive width
+go to P1, transmit lanes through the guard period.
 ``ll_link_up`` rises, ``IRQ_STATUS`` bit 0 is set, and the width engine
 starts a width change toward ``TARGET_WIDTH`` if the transmit width differs.
 ``CFG_TIMEOUT`` expiring in configuration takes the port to LINK_DOWN.
@@ -740,7 +743,8 @@ at once with result "refused locally", and no request is sent. A
 transmitter in L0s leaves it to send the request.
 
 Every new negotiation takes the next value of a 2-bit tag counter, which is
-0 after reset. The initiator sends WREQ with the target width and the tag
+0 after reset, so the first negotiation after reset carries tag 1. The
+initiator sends WREQ with the target width and the tag
 and starts its response timer when the WREQ is on the lanes. The timer runs
 for ``RESP_TIMEOUT`` cycles on a downshift and ``UPSHIFT_TIMEOUT`` plus
 ``RESP_TIMEOUT`` cycles on an upshift. On expiry it sends the same WREQ
@@ -1191,9 +1195,18 @@ and the link layer's own times, and software must program for them.
 - ``CFG_TIMEOUT`` ≥ 2 *L* + ``CFG_COUNT`` + 32.
 - ``L1_HS_TIMEOUT`` ≥ the link layer's quiesce time + 2 *L* + 32, and ≥ the
   PHY's P1 entry time + 16.
+- ``FTS_COUNT`` ≥ *R* + 3, where *R* is the PHY's relock time after
+  electrical idle, counted from the first cycle ``phy_rx_eidle`` is low on
+  a lane to the first cycle ``phy_rx_lock`` is high on it. The word of the
+  lock cycle is valid and counts, and a lane that relocks up to two cycles
+  earlier in the latency window skips up to two words. The 3 cover both,
+  so every active lane delivers at least one FTS while locked. For example,
+  with *R* = 9 and ``FTS_COUNT`` 12, a lane whose ``phy_rx_eidle`` falls
+  with the first FTS reports lock in the cycle that would carry the 10th
+  FTS at its old latency. If it relocks two cycles earlier, that cycle
+  carries the 12th, which is then the only FTS it delivers while locked.
 - ``EXIT_TIMEOUT`` ≥ the PHY's P0s exit time + 8, and ≥ 8 plus the PHY's
-  idle-detect time, and ≥ ``FTS_COUNT`` plus the PHY's relock time + 16.
-- ``FTS_COUNT`` ≥ the PHY's relock time after electrical idle.
+  idle-detect time, and ≥ ``FTS_COUNT`` + *R* + 16, with *R* as above.
 - ``L0S_IDLE`` ≥ 2 *L* + ``CFG_COUNT`` + 16, so that a transmitter can't
   enter L0s while the peer is still sending its last CFG blocks.
 
@@ -1322,7 +1335,12 @@ peer sees this as follows:
    * - TRAINING
      - The training loses the reset port's TRAIN and ends in LINK_DOWN on
        its timeouts, unless the reset port comes back in time and the two
-       complete a training together.
+       complete a training together. A peer that has already reached
+       configuration ignores the reset port's TRAIN and fails on
+       ``CFG_TIMEOUT``, and the edge rule of LINK_DOWN keeps it there while
+       that TRAIN is still on the lanes. The reset port's search then fails
+       too, and both ports stay in LINK_DOWN with every lane idle until
+       software writes ``CMD.RETRAIN``.
 
 Where requests meet
 -------------------
@@ -1427,6 +1445,7 @@ cycle, so it arrives later than the layer's registered outputs.
 ``s_tx_ready`` is due earlier than the other control outputs, because it
 passes the layer and its transaction layer and comes back as
 ``ll_quiesce_ack`` in the same cycle.
+
 
 Builds
 ------

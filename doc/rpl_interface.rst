@@ -357,8 +357,8 @@ state and ``tl_up`` is high in RUNNING.
 
 DISABLED is the state after reset and while ``CTRL.ENABLE`` is clear. Nothing
 is sent, every received flit is discarded without a count, ``s_tx_ready``,
-``tx_credit`` and ``m_rx_valid`` are low, and ``ll_quiesce_ack`` follows
-``ll_quiesce_req``.
+``tx_credit`` and ``m_rx_valid`` are low, and ``ll_quiesce_ack`` follows the
+rule of Quiesce with the layer counted as idle.
 
 The layer leaves DISABLED for INIT while ``ENABLE`` is set and the
 ``CREDIT`` registers of the VCs below ``NUM_VC`` add up to ``RX_DEPTH`` or
@@ -1081,6 +1081,7 @@ period after the clock, so these outputs, and with them its other control
 outputs to the layer, are due later. The layer drives its outputs to the
 LPM from registers, except ``ll_quiesce_ack``, which it forms from
 ``s_tx_valid`` and ``ll_quiesce_req`` in the same cycle (see Quiesce).
+
 
 At the Olivares-MTL boundary the split is as follows. The layer's synthesis
 and layout constraints use these values, and the Olivares-MTL interface
