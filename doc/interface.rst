@@ -1446,6 +1446,14 @@ cycle, so it arrives later than the layer's registered outputs.
 passes the layer and its transaction layer and comes back as
 ``ll_quiesce_ack`` in the same cycle.
 
+Hold is split at the same boundary. Every signal between the two blocks
+keeps its old value until 30 ps after the clock edge at the launching flop,
+at the fast corner. The driving block must not let an output to the other
+block change earlier, and the reading block must meet hold with its input
+changing that early. The smallest ASAP7 flop switches 32 ps after its clock
+at the fast corner, so an output that leaves a register meets the 30 ps
+without added delay. The block's other inputs are taken to change 30 ps after
+the clock, as from such a flop next to the pin.
 
 Builds
 ------

@@ -1082,6 +1082,13 @@ outputs to the layer, are due later. The layer drives its outputs to the
 LPM from registers, except ``ll_quiesce_ack``, which it forms from
 ``s_tx_valid`` and ``ll_quiesce_req`` in the same cycle (see Quiesce).
 
+Hold is split at the same boundary. Every signal between the layer and the
+LPM keeps its old value until 30 ps after the clock edge at the launching
+flop, at the fast corner. The driving block must not let an output to the
+other block change earlier, and the reading block must meet hold with its
+input changing that early. The smallest ASAP7 flop switches 32 ps after its
+clock at the fast corner, so an output that leaves a register meets the
+30 ps without added delay.
 
 At the Olivares-MTL boundary the split is as follows. The layer's synthesis
 and layout constraints use these values, and the Olivares-MTL interface

@@ -7,7 +7,7 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # path. That leaves three fifths for the combinational flit path from
 # s_tx_data to phy_tx_data and for the APB read mux.
 set port_max [expr {$clock_period * 0.2}]
-set input_min 50
+set input_min 30
 set output_min -20
 
 set inputs [get_ports {

@@ -38,9 +38,14 @@ set ready_output_max [expr {$clock_period - 1050}]
 set quiesce_ack_max 1700
 
 # Fastest outside path: a launching flop next to the port on the input side,
-# and a capturing flop with 20 ps of hold on the output side.
-set input_min 50
+# whose clock-to-Q is 32 ps at BC for the smallest ASAP7 flop, and a
+# capturing flop with 20 ps of hold on the output side. At the Olivares-RPL
+# boundary both blocks take the hold split of the interface specifications,
+# section Integration: every signal keeps its old value until 30 ps after
+# the clock, so our outputs to the layer must hold that long.
+set input_min 30
 set output_min -20
+set layer_output_min -30
 
 # Port delays count from the clock at our own flops, not at the clock port.
 # The link layer and the PHY sit on the same clock tree as we do, and the
@@ -60,15 +65,15 @@ foreach {group max} [list \
   set_input_delay -clock clk -reference_pin $clock_reference -min $input_min $group
 }
 
-foreach {group max} [list \
-  $flit_outputs $flit_output_max \
-  $ready_output $ready_output_max \
-  $link_outputs $link_output_max \
-  $irq $port_max \
-  $phy_outputs $port_max \
-  $apb_outputs $port_max] {
+foreach {group max min} [list \
+  $flit_outputs $flit_output_max $layer_output_min \
+  $ready_output $ready_output_max $layer_output_min \
+  $link_outputs $link_output_max $layer_output_min \
+  $irq $port_max $output_min \
+  $phy_outputs $port_max $output_min \
+  $apb_outputs $port_max $output_min] {
   set_output_delay -clock clk -reference_pin $clock_reference -max $max $group
-  set_output_delay -clock clk -reference_pin $clock_reference -min $output_min $group
+  set_output_delay -clock clk -reference_pin $clock_reference -min $min $group
 }
 
 foreach group [list $reset $link_inputs $quiesce_ack $phy_inputs $apb_inputs] {

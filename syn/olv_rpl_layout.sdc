@@ -68,10 +68,14 @@ set quiesce_ack_max 1425
 # Minimum delays
 #
 # Fastest outside path: a launching flop at the pin, whose clock-to-Q is
-# 34 ps at BC for the smallest ASAP7 flop, and a capturing flop at the pin
-# with 20 ps of hold.
+# 32 ps at BC for the smallest ASAP7 flop, and a capturing flop at the pin
+# with 20 ps of hold. At the Olivares-LPM boundary both blocks take the hold
+# split of the interface specifications, section Integration: every signal
+# keeps its old value until 30 ps after the clock, so our outputs to the LPM
+# must hold that long.
 set input_min 30
 set output_min -20
+set lpm_output_min -30
 
 # Port delays count from the clock at our own flops, not at the clock port,
 # as for Olivares-LPM: the transaction layer and the LPM sit on the same
@@ -94,14 +98,14 @@ foreach {group max} [list \
   set_input_delay -clock clk -reference_pin $clock_reference -min $input_min $group
 }
 
-foreach {group max} [list \
-  $tl_tx_ready $tl_tx_ready_max \
-  $tl_outputs $tl_output_max \
-  $apb_outputs $outside_max \
-  $lpm_outputs $lpm_output_max \
-  $quiesce_ack $quiesce_ack_max] {
+foreach {group max min} [list \
+  $tl_tx_ready $tl_tx_ready_max $output_min \
+  $tl_outputs $tl_output_max $output_min \
+  $apb_outputs $outside_max $output_min \
+  $lpm_outputs $lpm_output_max $lpm_output_min \
+  $quiesce_ack $quiesce_ack_max $lpm_output_min] {
   set_output_delay -clock clk -reference_pin $clock_reference -max $max $group
-  set_output_delay -clock clk -reference_pin $clock_reference -min $output_min $group
+  set_output_delay -clock clk -reference_pin $clock_reference -min $min $group
 }
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
