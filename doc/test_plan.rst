@@ -34,7 +34,11 @@ initial state of the design's flops.
        never acknowledges a power request, loss of lock for a number of
        cycles (optionally followed by a relock in the short relock time at
        a chosen latency), and a bit flipped in the low 40 bits of chosen
-       control blocks on chosen lanes.
+       control blocks on chosen lanes. A test can also set a lane's next
+       short relock, as the cycles from the first cycle with
+       ``phy_rx_eidle`` low to the first with ``phy_rx_lock`` high and the
+       latency it relocks at, and can hold a lane at one latency for every
+       other lock.
    * - Link layer
      - A source presents flits that carry a sequence number and a hash of it
        in every other bit, so a partial or spliced flit never passes. It

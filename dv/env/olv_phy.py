@@ -155,6 +155,9 @@ class Channel:
         self.forced_unlock = {}
         self.quick_relock = 0
         self.next_latency = {}
+        self.held_latency = {}
+        self.relock_plan = {}
+        self.planned = 0
         self.pending_drops = []
         self.corruptions = []
         self.watchers = []
@@ -179,6 +182,30 @@ class Channel:
             if relock_latency is not None:
                 self.next_latency[lane] = relock_latency
                 self.quick_relock |= 1 << lane
+
+    def check_latency(self, latency):
+        low = self.config.base_latency
+        high = low + self.config.skew
+        if not low <= latency <= high:
+            raise ValueError("%s: latency %d outside the window %d to %d" % (self.name, latency, low, high))
+
+    def hold_latency(self, latencies):
+        """Lanes of latencies (lane to cycles) take that latency at every later lock that no relock plan covers."""
+        for lane, latency in latencies.items():
+            self.check_latency(latency)
+            self.held_latency[lane] = latency
+
+    def plan_relock(self, lane, cycles, latency=None):
+        """The lane's next short relock reports lock exactly cycles after its phy_rx_eidle falls.
+
+        The lane then delivers at latency, or keeps the one it had when latency
+        is None. A lane can't relock in the cycle its electrical idle ends.
+        """
+        if cycles < 1:
+            raise ValueError("%s: relock time %d on lane %d" % (self.name, cycles, lane))
+        if latency is not None:
+            self.check_latency(latency)
+        self.relock_plan[lane] = (cycles, latency)
 
     def drop_lock_later(self, lanes, start_in, cycles):
         """Lock loss on lanes that starts start_in cycles from now."""
@@ -295,7 +322,12 @@ class Channel:
                 self.lock_count[lane] = 0
                 continue
             if self.lock_count[lane] == 0:
-                if (self.recent_lock | self.quick_relock) & bit:
+                self.planned &= ~bit
+                if (self.recent_lock | self.quick_relock) & bit and lane in self.relock_plan:
+                    # the first cycle counted here is the first with phy_rx_eidle low
+                    self.lock_need[lane] = self.relock_plan[lane][0] + 1
+                    self.planned |= bit
+                elif (self.recent_lock | self.quick_relock) & bit:
                     self.lock_need[lane] = self.config.pick(self.rng, self.config.relock_time)
                 else:
                     self.lock_need[lane] = self.config.pick(self.rng, self.config.lock_time)
@@ -306,10 +338,18 @@ class Channel:
                 self.lock_count[lane] = 0
                 self.recent_lock &= ~bit
                 self.quick_relock &= ~bit
-                if fast and not self.config.redraw_on_relock:
+                if self.planned & bit:
+                    self.planned &= ~bit
+                    latency = self.relock_plan.pop(lane)[1]
+                    if latency is None:
+                        continue
+                    self.latency[lane] = latency
+                elif fast and not self.config.redraw_on_relock:
                     continue
-                if lane in self.next_latency:
+                elif lane in self.next_latency:
                     self.latency[lane] = self.next_latency.pop(lane)
+                elif lane in self.held_latency:
+                    self.latency[lane] = self.held_latency[lane]
                 else:
                     self.latency[lane] = self.config.draw_latency(self.rng)
                 self._groups = None
