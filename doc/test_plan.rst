@@ -108,8 +108,8 @@ WACK lost on an upshift is recovered by the initiator's retry. With a
 shorter deadline the responder disarms first, and the MARKER that follows
 the resent WACK is a receive fault. Every other relation of the
 specification's Timeouts section holds for the PHY model's times, except
-where a test breaks one on purpose (``fts_count_too_small`` and
-``training_during_l1_guard``).
+where a test breaks one on purpose (``fts_count_too_small``,
+``training_during_l1_guard`` and ``late_lane_in_fts_run``).
 
 Tests
 -----
@@ -320,6 +320,41 @@ Tests
        reported, and both ends must be back in L0 within the training bound
        with ``CNT_RETRAIN`` one higher at B. An early drop after every
        other lane had its FTS may train under the fault rules.
+   * - ``test_l0s_exit``
+     - ``late_lane_in_fts_run``
+     - Port A, the only port with ``L0S_EN``, wakes from L0s at x8, x4 or
+       x2 with 12 FTS and one flit (``EXIT_TIMEOUT`` 80). B's lanes relock
+       3 cycles after their electrical idle ends, and the last active lane
+       10 or 11 cycles after, so its first locked word is one of the last
+       two FTS. In case c it also relocks one cycle earlier in the window
+       than before and than the other lanes. Training holds every lane at
+       the late end of the window, so B's alignment has no slack, and for
+       the cases with slack a first exit moves every lane 1 or 2 cycles
+       earlier. Every lane delivers an FTS while locked, so the flit must
+       be delivered once, with no ``ll_rx_drop`` pulse, ``CNT_DROP`` at 0,
+       ``IRQ_STATUS`` bit 9 clear, ``CNT_RETRAIN`` unchanged and
+       ``ll_link_up`` high throughout.
+   * -
+     - ``early_chunks_with_last_fts``
+     - The same checks at x8 with 11 FTS. Lanes 0, 2, 3, 5, 6 and 7 relock
+       at the early end of the window, lane 1 at the late end, and lane 4
+       in the middle 8 cycles after its idle ends, so the early lanes carry
+       their chunks of the flit in the cycle of lane 4's last FTS.
+   * -
+     - ``random_relock_exits``
+     - Thirty exits of port A at x8, x4 and x2 with 1 to 4 flits each.
+       Every active lane of B relocks 3 to 8 cycles after its idle ends at
+       a random latency of the window, and ``FTS_COUNT`` is 11, the
+       smallest value the specification's relation allows for these relock
+       times, in half of the exits and up to 16 in the others. Every flit
+       must be delivered once and in order with nothing reported and no
+       training.
+
+       The runs of ``test_l0s_exit`` are marked known while the receiver
+       loses or reports the flit after a lane whose first locked FTS is
+       among the last of the run. Cases a without slack, b and c,
+       ``early_chunks_with_last_fts`` and ``random_relock_exits`` fail on
+       it, and case a with slack passes.
    * - ``test_mixed``
      - ``x2_refused_between_builds``, ``x2_training_is_link_down``
      - Port A built without x2 and port B with it. A target of x2 is refused

@@ -2,9 +2,12 @@
 
 import os
 
-from olv_bench import Bench, describe_status
+from olv_bench import Bench, BenchTimeouts, describe_status
+from olv_blocks import Block
 from olv_const import (
+    BT_FTS,
     ID_VALUE,
+    IRQ_DROP,
     IRQ_L1_ENTERED,
     IRQ_L1_EXITED,
     LINK_L0,
@@ -13,8 +16,13 @@ from olv_const import (
     PS_P0S,
     PS_P1,
     REG_CAP,
+    REG_CNT_DROP,
+    REG_CNT_RETRAIN,
     REG_ID,
     REG_IRQ_STATUS,
+    WIDTH_X2,
+    WIDTH_X4,
+    WIDTH_X8,
 )
 from olv_phy import ALL_LANES
 from olv_link import CheckError
@@ -236,3 +244,212 @@ def burst_done(port):
 def entry_bound(bench):
     timeouts = bench.timeouts
     return timeouts.l0s_idle + 8 + 64
+
+
+# L0s exits toward a port B that follows
+
+def follower_widths():
+    """Transmit widths of port A that both builds of the run support."""
+    widths = [WIDTH_X8, WIDTH_X4]
+    if all(Build.named(name).has_x2 for name in build_names()):
+        widths.append(WIDTH_X2)
+    return widths
+
+
+def exit_timeouts(fts_count, exit_timeout=80):
+    timeouts = BenchTimeouts()
+    timeouts.fts_count = fts_count
+    timeouts.exit_timeout = exit_timeout
+    return timeouts
+
+
+def latency_window(bench):
+    config = bench.phy_config
+    return config.base_latency, config.base_latency + config.skew
+
+
+class ExitWatch:
+    """Port B's receive lanes and link-layer outputs over one L0s exit of port A.
+
+    B's lane pins are read as the PHY model sets them for the next cycle, so
+    every cycle recorded for a lane is the cycle the value is on B's pins.
+    """
+
+    def __init__(self, bench, lanes, training_expected=False):
+        self.bench = bench
+        self.lanes = lanes
+        self.training_expected = training_expected
+        self.seen_idle = 0
+        self.eidle_fall = {}
+        self.lock = {}
+        self.latency = {}
+        self.fts = {lane: [] for lane in range(lanes)}
+        self.first_data = {}
+        self.fts_sent = []
+        self.first_word_sent = None
+        self.drops = []
+        self.deliveries = []
+        self.link_fall = None
+        self.delivered = bench.a.scoreboard.delivered_total
+
+    def __call__(self, cycle):
+        bench = self.bench
+        a, b = bench.a, bench.b
+
+        # port A's transmit lane 0
+        if not a.tx_eidle & 1:
+            if a.tx_ctrl & 1 and a.tx_word & 0xFF == BT_FTS:
+                self.fts_sent.append(cycle)
+            elif not a.tx_ctrl & 1 and self.fts_sent and self.first_word_sent is None:
+                self.first_word_sent = cycle
+
+        # port B's receive lanes
+        pins = cycle + 1
+        for lane in range(self.lanes):
+            bit = 1 << lane
+            if b.next_rx_eidle & bit:
+                self.seen_idle |= bit
+                continue
+            if not self.seen_idle & bit:
+                continue
+            self.eidle_fall.setdefault(lane, pins)
+            if not b.next_rx_lock & bit:
+                continue
+            if lane not in self.lock:
+                self.lock[lane] = pins
+                self.latency[lane] = bench.channel_ab.latency[lane]
+            word = b.next_rx_data >> (lane * bench.lane_w)
+            if b.next_rx_ctrl & bit:
+                block = Block(word)
+                if block.type == BT_FTS and block.crc_ok and block.field("lane") == lane:
+                    self.fts[lane].append(pins)
+            else:
+                self.first_data.setdefault(lane, pins)
+
+        # port B's link-layer side
+        if b.rx_drop:
+            self.drops.append(cycle)
+        delivered = a.scoreboard.delivered_total
+        if delivered != self.delivered:
+            self.deliveries.append(cycle)
+            self.delivered = delivered
+        if not b.link_up and self.link_fall is None:
+            self.link_fall = cycle
+            if not self.training_expected:
+                raise CheckError("port B: ll_link_up fell in cycle %d during port A's L0s exit, %s"
+                                 % (cycle, self.describe()))
+
+    def describe(self):
+        parts = []
+        if self.fts_sent:
+            parts.append("A sent FTS in %d to %d and data from %s" % (
+                self.fts_sent[0], self.fts_sent[-1], self.first_word_sent))
+        for lane in range(self.lanes):
+            parts.append("lane %d idle end %s lock %s latency %s FTS locked %s data %s" % (
+                lane, self.eidle_fall.get(lane), self.lock.get(lane), self.latency.get(lane),
+                self.fts[lane], self.first_data.get(lane)))
+        parts.append("B drops %s deliveries %s link fall %s" % (self.drops, self.deliveries, self.link_fall))
+        return "; ".join(parts)
+
+    def check_plan(self, plan):
+        """The PHY model relocked every lane of plan as asked."""
+        for lane, (cycles, latency) in plan.items():
+            if lane not in self.lock:
+                raise CheckError("bench: lane %d never relocked, %s" % (lane, self.describe()))
+            took = self.lock[lane] - self.eidle_fall[lane]
+            if took != cycles or (latency is not None and self.latency[lane] != latency):
+                raise CheckError("bench: lane %d relocked %d cycles after its idle ended, at latency %d, "
+                                 "planned %d at %s" % (lane, took, self.latency[lane], cycles, latency))
+
+    def fts_count(self, lane):
+        return len(self.fts[lane])
+
+
+async def bring_up_follower(bench, model, width=WIDTH_X8):
+    """Port A with L0S_EN set and port B without it, trained, with A's transmit width at width."""
+    await bench.program(bench.a, l0s=True, tie_break=0)
+    await bench.program(bench.b, l0s=False, tie_break=1)
+    start = None
+    for port in bench.ports:
+        await bench.enable(port)
+        model.enable(port.name)
+        if start is None:
+            start = bench.cycle
+    model.train()
+    await wait_trained(bench, model, start)
+    await settle_and_compare(bench, model, negotiation_bound(bench), FULL, hold=0)
+    if width != WIDTH_X8:
+        await set_transmit_width(bench, model, width)
+
+
+async def set_transmit_width(bench, model, width):
+    await bench.set_target(bench.a, width)
+    model.width_change("A", width)
+    await settle_and_compare(bench, model, negotiation_bound(bench), FULL, hold=0)
+
+
+# cycles after the last delivery in which a late drop report would still show
+EXIT_REPORT_WAIT = 16
+
+
+async def l0s_exit(bench, model, plan, flits=1, delay=4, training_expected=False):
+    """Port A enters L0s, B's lanes take their relock plan, and flits presented at A wake it.
+
+    Returns the watch of the exit once every flit has been delivered at B,
+    or, where training is expected, once B's ll_link_up has fallen.
+    """
+    a, b = bench.a, bench.b
+    channel = bench.channel_ab
+    lanes = LANES_OF_WIDTH[model.ports["A"].tx_width]
+    await bench.wait_until(lambda: in_l0s(bench, model, a), entry_bound(bench) + 200, "port A in L0s")
+    status = await bench.status(b)
+    if not status["rx_follow_l0s"]:
+        raise CheckError("port B does not follow port A in L0s (STATUS bit 10 clear)")
+    for lane, (cycles, latency) in plan.items():
+        channel.plan_relock(lane, cycles, latency)
+    watch = ExitWatch(bench, lanes, training_expected)
+    bench.hooks.append(watch)
+    await bench.cycles(delay)
+    target = a.scoreboard.delivered_total + flits
+    a.source.set_rate(1.0, limit=a.source.taken_total + flits)
+    timeouts = bench.timeouts
+    limit = bench.phy_config.p0s_exit_latency + timeouts.exit_timeout + timeouts.fts_count + 8 * flits + 64
+    try:
+        if training_expected:
+            await bench.wait_until(lambda: watch.link_fall is not None, limit, "training at port B")
+        else:
+            await bench.wait_until(lambda: a.scoreboard.delivered_total >= target, limit,
+                                   "%d flits delivered at port B" % flits)
+            await bench.cycles(EXIT_REPORT_WAIT)
+    finally:
+        bench.hooks.remove(watch)
+        channel.relock_plan.clear()
+        bench.log.info("exit: %s", watch.describe())
+    return watch
+
+
+async def exit_counters(bench, port):
+    return {
+        "retrain": await bench.read(port, REG_CNT_RETRAIN),
+        "drop": await bench.read(port, REG_CNT_DROP),
+        "irq": await bench.read(port, REG_IRQ_STATUS),
+    }
+
+
+async def check_clean_exit(bench, before):
+    """Port B dropped, reported and trained nothing, is in L0 and no longer follows."""
+    b = bench.b
+    after = await exit_counters(bench, b)
+    status = await bench.status(b)
+    problems = []
+    if after["drop"] != 0:
+        problems.append("CNT_DROP %d" % after["drop"])
+    if after["irq"] & IRQ_DROP:
+        problems.append("IRQ_STATUS bit 9 set (0x%03x)" % after["irq"])
+    if after["retrain"] != before["retrain"]:
+        problems.append("CNT_RETRAIN %d, was %d" % (after["retrain"], before["retrain"]))
+    if status["link"] != LINK_L0 or status["rx_follow_l0s"] or not b.link_up:
+        problems.append("link state %d, following %d, ll_link_up %d"
+                        % (status["link"], status["rx_follow_l0s"], b.link_up))
+    if problems:
+        raise CheckError("port B after the exit: %s" % ", ".join(problems))
