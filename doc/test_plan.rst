@@ -109,7 +109,8 @@ shorter deadline the responder disarms first, and the MARKER that follows
 the resent WACK is a receive fault. Every other relation of the
 specification's Timeouts section holds for the PHY model's times, except
 where a test breaks one on purpose (``fts_count_too_small``,
-``training_during_l1_guard`` and ``late_lane_in_fts_run``).
+``training_during_l1_guard``, ``late_lane_in_fts_run`` and
+``lane_locks_after_fts_run``).
 
 Tests
 -----
@@ -355,6 +356,18 @@ Tests
        among the last of the run. Cases a without slack, b and c,
        ``early_chunks_with_last_fts`` and ``random_relock_exits`` fail on
        it, and case a with slack passes.
+   * - ``test_l0s_exit_fault``
+     - ``lane_locks_after_fts_run``
+     - As ``late_lane_in_fts_run`` at each width, but a random active lane
+       of B locks 12 cycles after its idle ends, on its chunk of the first
+       of four flits, so it delivers no FTS while locked. B must train
+       with ``ll_link_up`` low ``EXIT_TIMEOUT`` − 1 or ``EXIT_TIMEOUT``
+       cycles after lane 0 left electrical idle. Drop reports must not
+       exceed the flits with a chunk received on a locked lane, every
+       other flit must be delivered or lost in the fault window, and both
+       ends must be back in L0 with ``CNT_RETRAIN`` one higher. The runs
+       are marked known while ``ll_link_up`` falls 82 cycles after lane 0
+       leaves electrical idle with ``EXIT_TIMEOUT`` 80.
    * - ``test_mixed``
      - ``x2_refused_between_builds``, ``x2_training_is_link_down``
      - Port A built without x2 and port B with it. A target of x2 is refused
