@@ -360,14 +360,17 @@ Tests
      - ``lane_locks_after_fts_run``
      - As ``late_lane_in_fts_run`` at each width, but a random active lane
        of B locks 12 cycles after its idle ends, on its chunk of the first
-       of four flits, so it delivers no FTS while locked. B must train
-       with ``ll_link_up`` low ``EXIT_TIMEOUT`` − 1 or ``EXIT_TIMEOUT``
-       cycles after lane 0 left electrical idle. Drop reports must not
-       exceed the flits with a chunk received on a locked lane, every
-       other flit must be delivered or lost in the fault window, and both
-       ends must be back in L0 with ``CNT_RETRAIN`` one higher. The runs
-       are marked known while ``ll_link_up`` falls 82 cycles after lane 0
-       leaves electrical idle with ``EXIT_TIMEOUT`` 80.
+       of four flits, so it delivers no FTS while locked. B must train.
+       Drop reports must not exceed the flits with a chunk received on a
+       locked lane, every other flit must be delivered or lost in the
+       fault window, and both ends must be back in L0 with
+       ``CNT_RETRAIN`` one higher.
+   * - ``test_l0s_exit_bound``
+     - ``receive_timer_bound``
+     - The exit of ``lane_locks_after_fts_run``, with ``ll_link_up`` at B
+       required low ``EXIT_TIMEOUT`` − 1 or ``EXIT_TIMEOUT`` cycles after
+       lane 0 left electrical idle. Its runs are marked known while
+       ``ll_link_up`` falls 82 cycles after with ``EXIT_TIMEOUT`` 80.
    * - ``test_mixed``
      - ``x2_refused_between_builds``, ``x2_training_is_link_down``
      - Port A built without x2 and port B with it. A target of x2 is refused

@@ -453,3 +453,47 @@ async def check_clean_exit(bench, before):
                         % (status["link"], status["rx_follow_l0s"], b.link_up))
     if problems:
         raise CheckError("port B after the exit: %s" % ", ".join(problems))
+
+
+async def exit_with_late_lane(dut, width):
+    """A random active lane of B locks on the first word after the 12 FTS, a chunk of the first flit.
+
+    Returns the exit's watch and timeouts. B must train when its receive L0s timer expires. Drop reports must not
+    exceed the flits with a chunk received on a locked lane, every other
+    flit must be delivered once and in order or be lost in the fault
+    window, and the link must come back to L0 with one training counted at
+    each port.
+    """
+    timeouts = exit_timeouts(12)
+    bench, model = await make_pair(dut, timeouts=timeouts, variant=width)
+    a, b = bench.a, bench.b
+    b.source.set_rate(0.0)
+    await bring_up_follower(bench, model, width)
+    lanes = LANES_OF_WIDTH[width]
+    late = bench.rng.randrange(lanes)
+    before = {port.name: await exit_counters(bench, port) for port in bench.ports}
+
+    plan = {lane: (3, None) for lane in range(lanes)}
+    plan[late] = (timeouts.fts_count, None)
+    a.scoreboard.drops_allowed = True
+    watch = await l0s_exit(bench, model, plan, flits=4, training_expected=True)
+    watch.check_plan(plan)
+    if watch.fts_count(late) or late not in watch.first_data:
+        raise CheckError("bench: lane %d delivered FTS in %s while locked, wanted none and then data"
+                         % (late, watch.fts[late]))
+
+    model.train()
+    await bench.wait_link_up(training_bound(bench))
+    await settle_and_compare(bench, model, negotiation_bound(bench), FULL)
+    a.scoreboard.drops_allowed = False
+    for port in bench.ports:
+        count = await bench.read(port, REG_CNT_RETRAIN)
+        if count != before[port.name]["retrain"] + 1:
+            raise CheckError("port %s: CNT_RETRAIN went from %d to %d"
+                             % (port.name, before[port.name]["retrain"], count))
+    a.source.set_rate(1.0, limit=a.source.taken_total + 20)
+    await bench.wait_until(lambda: burst_done(a), 400, "flits after the training")
+    await bench.drain()
+    bench.final_checks()
+    await bench.check_drop_counters()
+    return watch, timeouts
