@@ -453,6 +453,18 @@ Tests
        lanes, after a training requested at either end. Port A has taken an
        unacked CFG of B, so it leaves configuration on B's first IDLE or
        data slot, and both ends come up at the model's widths.
+   * - ``test_disable``
+     - ``enable_cleared_in_flit``, ``enable_cleared_at_width_change``,
+       ``enable_cleared_in_l0s_exit``
+     - A write clears ``ENABLE`` at port A with its access phase in each
+       slot of a flit at x4 or x2 and then at x8 under full traffic, around
+       the MARKER of a downshift from x4 to x2, and in an L0s exit at x4.
+       From the next cycle ``ll_link_up`` and ``s_tx_ready`` must be low
+       until A is back in L0, and the presented flit must go out first, from
+       chunk 0. Every flit A took reaches B or is dropped and reported, with
+       an exact count, and so is the part of a flit that B got before A took
+       it. The runs are marked known while the port reaches DISABLED a cycle
+       late and takes the flit in progress.
 
 Most runs use ``LANE_W`` 40. Every shipped build also runs
 ``test_x8_traffic`` at ``LANE_W`` 320.
