@@ -465,6 +465,21 @@ Tests
        an exact count, and so is the part of a flit that B got before A took
        it. The runs are marked known while the port reaches DISABLED a cycle
        late and takes the flit in progress.
+   * - ``test_retrain_l0s``
+     - ``retrain_while_following``,
+       ``transmit_exit_fails_while_following``,
+       ``receive_fault_while_following``
+     - Port A at x8 or x4 leaves L0s for four flits (``FTS_COUNT`` 12,
+       ``EXIT_TIMEOUT`` 80, lock 3 cycles after ``phy_rx_eidle`` falls)
+       while port B trains on ``ll_retrain_req``, ``CMD.RETRAIN`` or a
+       failed exit of its own transmitter, at points from before A's flits
+       are presented to after the first one. Both ends must train once and
+       return, with every flit delivered and no drop at B, and at least one
+       point must put a flit on the lanes while B still followed. With a lane
+       of B also losing lock under the second flit, the first must be
+       delivered and the rest dropped and reported exactly. The runs are
+       marked known while a receiver that follows its peer at a requested
+       training delivers nothing.
 
 Most runs use ``LANE_W`` 40. Every shipped build also runs
 ``test_x8_traffic`` at ``LANE_W`` 320.

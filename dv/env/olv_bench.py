@@ -332,6 +332,16 @@ class Bench(BenchBase):
             power.target[lane] = None
             power.pending &= ~(1 << lane)
 
+    def release_power(self, port, lanes, transmit=True):
+        """Lanes stuck by stick_power follow their current request again, after the PHY's usual latency."""
+        power = port.tx_power if transmit else port.rx_power
+        for lane in lanes:
+            power.stuck &= ~(1 << lane)
+            if power.request[lane] != power.state[lane]:
+                power.target[lane] = power.request[lane]
+                power.countdown[lane] = power.latency(power.state[lane], power.request[lane])
+                power.pending |= 1 << lane
+
     def retrain_pulse(self, port, length=3):
         """A rising edge of ll_retrain_req, held for length cycles."""
         port.retrain_level = 1
