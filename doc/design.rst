@@ -85,7 +85,12 @@ Transmit control
      - Meaning
    * - ``tx_flit_en``
      - power, tx
-     - A new flit may start. A flit in progress always completes.
+     - A new flit may start. A flit in progress does not look at it, so
+       training entry completes the flit.
+   * - ``cfg_enable``
+     - regs, power and tx
+     - ``CTRL.ENABLE``. While it is low no flit starts or goes on and
+       ``s_tx_ready`` is low.
    * - ``tx_ctrl_en``
      - power, tx
      - Sources other than ``PREQ`` may be granted.
@@ -116,6 +121,24 @@ Transmit control
 An on lane outside the active set that is not a training lane carries IDLE,
 which is what a lane in its guard period sends. An active lane with no flit
 and no granted block also carries IDLE.
+
+A flit in progress is abandoned in any cycle in which ``cfg_enable`` is low
+or an active lane is off or not in P0. That cycle carries no data, the
+phase counter returns to chunk 0 and the flit stays presented, so it goes
+out whole once the port is back in L0. ``cfg_enable`` comes straight from
+the register file because the power controller only drops ``tx_flit_en``
+and ``tx_lane_on`` a cycle after DISABLED begins. For example, with
+``ENABLE`` cleared in the second slot of a flit at x2, the lanes carry
+chunks 0 to 3 and then IDLE, ``s_tx_ready`` stays low, and the flit is sent
+again from chunk 0 after the next training. The peer sees a receive fault
+and reports the chunks it got as a dropped flit.
+
+Every other way out of L0 keeps the active lanes on and in P0 until the
+flit in progress is out. Training requests every lane in P0. L0s entry
+waits for ``tx_flit_busy`` to fall. L1 entry keeps the lanes on until its
+EIDLE, which is granted only between flits, and so does a width change with
+its MARKER. The lane check therefore only acts when a PHY leaves P0
+unasked. A reset clears the phase counter by itself.
 
 Receive events and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -29,6 +29,7 @@ module olv_lpm_tx #(
     input  wire [     2*`OLV_NUM_LANES-1:0] phy_tx_pstate,
 
     // transmit control
+    input wire                      cfg_enable,
     input wire                      tx_flit_en,
     input wire                      tx_ctrl_en,
     input wire [`OLV_NUM_LANES-1:0] tx_lane_on,
@@ -86,6 +87,7 @@ module olv_lpm_tx #(
   // active and usable lanes
   reg  [NUM_LANES-1:0] active_lanes;
   wire [NUM_LANES-1:0] lane_up;
+  wire [NUM_LANES-1:0] lane_usable;
 
   always @(*) begin
     case (width_reg)
@@ -98,11 +100,12 @@ module olv_lpm_tx #(
 
   generate
     for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane_up
-      assign lane_up[lane] = rst_n && tx_lane_on[lane] && (phy_tx_pstate[2*lane+:2] == `OLV_PS_P0);
+      assign lane_usable[lane] = tx_lane_on[lane] && (phy_tx_pstate[2*lane+:2] == `OLV_PS_P0);
+      assign lane_up[lane] = rst_n && lane_usable[lane];
     end
   endgenerate
 
-  wire active_up = &(lane_up | ~active_lanes);
+  wire active_up = ~|(active_lanes & ~lane_usable);
 
   // source priority
   wire [NUM_SRC-1:0] src_enable;
@@ -147,19 +150,27 @@ module olv_lpm_tx #(
 
 
   // flit sequencing
-  wire start_ok = !flit_busy && tx_flit_en && !grant_any && active_up &&
-      (width_reg != `OLV_WIDTH_NONE);
-  wire flit_start = start_ok && s_tx_valid;
-  wire data_slot = flit_busy || flit_start;
+  // A flit in progress goes on whatever tx_flit_en says, but only while
+  // ENABLE is set and every active lane is on and in P0. Otherwise it is
+  // abandoned and sent again from chunk 0. ENABLE comes straight from its
+  // register because the power controller's outputs lag it by a cycle.
+  wire lanes_ready = cfg_enable && active_up;
+  wire start_ok = !flit_busy && tx_flit_en && !grant_any && (width_reg != `OLV_WIDTH_NONE);
+  wire flit_step = lanes_ready && flit_busy;
+  wire flit_start = lanes_ready && start_ok && s_tx_valid;
+  wire data_slot = flit_step || flit_start;
 
   // Reset is synchronous, so its first cycle still sees the old state here.
   // Ready and the lanes are gated with rst_n so that nothing is accepted.
-  assign s_tx_ready   = rst_n && (flit_busy ? last_chunk : (start_ok && width_is_x8));
+  // The lane check comes last, because phy_tx_pstate arrives late.
+  wire ready_early = rst_n && cfg_enable && (flit_busy ? last_chunk : (start_ok && width_is_x8));
+
+  assign s_tx_ready   = active_up && ready_early;
   assign tx_flit_busy = flit_busy;
 
   always @(*) begin
-    if (flit_busy) begin
-      phase_next = last_chunk ? 2'd0 : phase_reg + 2'd1;
+    if (flit_step && !last_chunk) begin
+      phase_next = phase_reg + 2'd1;
     end else if (flit_start && !width_is_x8) begin
       phase_next = 2'd1;
     end else begin

@@ -15,6 +15,7 @@ module olv_lpm_tx_checker #(
     input logic [         `OLV_NUM_LANES-1:0] phy_tx_ctrl,
     input logic [         `OLV_NUM_LANES-1:0] phy_tx_eidle,
     input logic [       2*`OLV_NUM_LANES-1:0] phy_tx_pstate,
+    input logic                               cfg_enable,
     input logic                               tx_flit_en,
     input logic                               tx_ctrl_en,
     input logic [         `OLV_NUM_LANES-1:0] tx_lane_on,
@@ -60,6 +61,7 @@ module olv_lpm_tx_checker #(
   logic [    MSG_W-1:0] granted_msg;
   logic                 grant_any;
   logic                 data_on_lane0;
+  logic                 lanes_up;
   int                   active_count;
 
   always_comb begin
@@ -76,6 +78,7 @@ module olv_lpm_tx_checker #(
     end
     grant_any = |src_grant;
     data_on_lane0 = !phy_tx_ctrl[0];
+    lanes_up = ((lane_p0 & tx_lane_on) | ~active) == '1;
   end
 
   // last-cycle copies
@@ -107,6 +110,8 @@ module olv_lpm_tx_checker #(
         chunk_slot <= 0;
       end else if (data_on_lane0 && (active_count != 0)) begin
         chunk_slot <= chunk_slot + 1;
+      end else begin
+        chunk_slot <= 0;
       end
       // a load is applied by the first cycle without a flit in progress
       if (tx_width_load) begin
@@ -143,12 +148,20 @@ module olv_lpm_tx_checker #(
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_tx_ready);
 
+  a_ready_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_enable |-> !s_tx_ready);
+
   a_eidle_in_reset :
   assert property (@(posedge clk) !rst_n |-> phy_tx_eidle == '1);
 
   // flit boundaries
   a_flit_continues :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_flit_busy |-> data_on_lane0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_flit_busy && cfg_enable && lanes_up |-> data_on_lane0);
+
+  a_flit_abandoned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_flit_busy && !(cfg_enable && lanes_up) |-> !data_on_lane0 && !s_tx_ready ##1 !tx_flit_busy);
 
   a_flit_busy_after_start :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -156,15 +169,14 @@ module olv_lpm_tx_checker #(
 
   a_flit_start_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      data_on_lane0 && !tx_flit_busy |->
-      tx_flit_en && s_tx_valid && ((lane_p0 & tx_lane_on) | ~active) == '1);
+      data_on_lane0 && !tx_flit_busy |-> cfg_enable && tx_flit_en && s_tx_valid && lanes_up);
 
   a_grant_at_boundary :
   assert property (@(posedge clk) disable iff (!rst_n) grant_any |-> !tx_flit_busy);
 
   a_ctrl_at_boundary :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_flit_busy |-> (phy_tx_ctrl & active) == '0);
+      tx_flit_busy && cfg_enable && lanes_up |-> (phy_tx_ctrl & active) == '0);
 
   a_data_lanes_agree :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -299,6 +311,7 @@ bind olv_lpm_tx olv_lpm_tx_checker #(
     .phy_tx_ctrl   (phy_tx_ctrl),
     .phy_tx_eidle  (phy_tx_eidle),
     .phy_tx_pstate (phy_tx_pstate),
+    .cfg_enable    (cfg_enable),
     .tx_flit_en    (tx_flit_en),
     .tx_ctrl_en    (tx_ctrl_en),
     .tx_lane_on    (tx_lane_on),
@@ -315,7 +328,8 @@ bind olv_lpm_tx olv_lpm_tx_checker #(
 );
 
 // Transmit flit flow against a slot count kept here: every accepted flit
-// leaves once as its chunks in order, with no control slot inside it. The
+// leaves once as its chunks in order, with no control slot inside it. A flit
+// that stops short is abandoned and counted again from its first slot. The
 // formal proof tx_steering states the same properties.
 module olv_lpm_tx_flow_checker #(
     parameter LANE_W = 320
@@ -329,6 +343,7 @@ module olv_lpm_tx_flow_checker #(
     input logic [       `OLV_NUM_LANES-1:0] phy_tx_ctrl,
     input logic [       `OLV_NUM_LANES-1:0] phy_tx_eidle,
     input logic [     2*`OLV_NUM_LANES-1:0] phy_tx_pstate,
+    input logic                             cfg_enable,
     input logic [       `OLV_NUM_LANES-1:0] tx_lane_on,
     input logic [         `OLV_NUM_SRC-1:0] src_grant,
     input logic [                      1:0] tx_width,
@@ -342,6 +357,7 @@ module olv_lpm_tx_flow_checker #(
   int                   lanes;
   logic [          2:0] last_slot;
   logic                 data_slot;
+  logic                 lanes_up;
   logic                 accepted;
 
   always_comb begin
@@ -357,17 +373,18 @@ module olv_lpm_tx_flow_checker #(
     end
     last_slot = (lanes == 8) ? 3'd0 : (lanes == 4) ? 3'd1 : 3'd3;
     data_slot = (lanes != 0) && !phy_tx_ctrl[0];
+    lanes_up  = (tx_lane_on & lane_p0 & ~phy_tx_eidle & active) == active;
     accepted  = s_tx_valid && s_tx_ready;
   end
 
-  // slot of the flit in progress
+  // slots of the flit in progress sent on lanes in P0
   logic [2:0] slot_count;
   logic [1:0] flit_width;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || accepted) begin
+    if (!rst_n || accepted || !(data_slot && lanes_up)) begin
       slot_count <= 3'd0;
-    end else if (data_slot) begin
+    end else begin
       slot_count <= slot_count + 3'd1;
       if (slot_count == 3'd0) begin
         flit_width <= tx_width;
@@ -386,7 +403,7 @@ module olv_lpm_tx_flow_checker #(
 
   a_flit_no_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_count != 3'd0 |-> data_slot && tx_width == flit_width);
+      slot_count != 3'd0 && cfg_enable && lanes_up |-> data_slot && tx_width == flit_width);
 
   a_slot_in_flit :
   assert property (@(posedge clk) disable iff (!rst_n) slot_count <= last_slot);
@@ -399,6 +416,11 @@ module olv_lpm_tx_flow_checker #(
   a_last_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       data_slot && slot_count == last_slot |-> s_tx_ready);
+
+  // ready only once every earlier chunk went out on lanes in P0
+  a_ready_after_chunks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_tx_ready |-> cfg_enable && lanes_up && slot_count == last_slot);
 
   // no control block inside a flit
   a_no_grant_in_flit :
@@ -447,6 +469,7 @@ bind olv_lpm_tx olv_lpm_tx_flow_checker #(
     .phy_tx_ctrl  (phy_tx_ctrl),
     .phy_tx_eidle (phy_tx_eidle),
     .phy_tx_pstate(phy_tx_pstate),
+    .cfg_enable   (cfg_enable),
     .tx_lane_on   (tx_lane_on),
     .src_grant    (src_grant),
     .tx_width     (tx_width),

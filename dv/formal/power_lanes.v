@@ -316,6 +316,7 @@ module power_lanes #(
       .phy_tx_ctrl   (phy_tx_ctrl),
       .phy_tx_eidle  (phy_tx_eidle),
       .phy_tx_pstate (phy_tx_pstate),
+      .cfg_enable    (cfg_enable),
       .tx_flit_en    (tx_flit_en),
       .tx_ctrl_en    (tx_ctrl_en),
       .tx_lane_on    (tx_lane_on),

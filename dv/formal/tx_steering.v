@@ -10,6 +10,7 @@ module tx_steering #(
     input wire                               s_tx_valid,
     input wire [  `OLV_NUM_LANES*LANE_W-1:0] s_tx_data,
     input wire [     2*`OLV_NUM_LANES-1:0]   phy_tx_pstate,
+    input wire                               cfg_enable,
     input wire                               tx_flit_en,
     input wire                               tx_ctrl_en,
     input wire [       `OLV_NUM_LANES-1:0]   tx_lane_on,
@@ -44,6 +45,7 @@ module tx_steering #(
       .phy_tx_ctrl   (phy_tx_ctrl),
       .phy_tx_eidle  (phy_tx_eidle),
       .phy_tx_pstate (phy_tx_pstate),
+      .cfg_enable    (cfg_enable),
       .tx_flit_en    (tx_flit_en),
       .tx_ctrl_en    (tx_ctrl_en),
       .tx_lane_on    (tx_lane_on),
@@ -88,8 +90,8 @@ module tx_steering #(
   end
   always @(*) if (last_waiting) assume (s_tx_valid && s_tx_data == last_data);
 
-  // Power controller and PHY: the lanes of a flit in progress stay on and in
-  // P0 until it completes, as tx_flit_en promises for the flit in progress.
+  // Power controller and PHY are free: ENABLE, tx_flit_en and every lane's
+  // on and P0 may change in any cycle, also in the middle of a flit.
   reg [NUM_LANES-1:0] lane_p0;
   integer lane_index;
   always @(*) begin
@@ -97,17 +99,24 @@ module tx_steering #(
       lane_p0[lane_index] = (phy_tx_pstate[2*lane_index+:2] == `OLV_PS_P0);
     end
   end
-  always @(*) if (rst_n && tx_flit_busy) assume (((tx_lane_on & lane_p0) & active) == active);
+  wire lanes_up = ((tx_lane_on & lane_p0) & active) == active;
 
-  // slot of the flit in progress, counted here
+  // slots of the flit in progress sent so far, counted here; a slot
+  // without data ends the count, so an abandoned flit starts from 0
   reg [2:0] slot_count = 3'd0;
   reg [1:0] flit_width;
+  reg       abandoned = 1'b0;
   always @(posedge clk) begin
-    if (!rst_n || accepted) begin
+    if (!rst_n || accepted || !data_slot) begin
       slot_count <= 3'd0;
-    end else if (data_slot) begin
+    end else begin
       slot_count <= slot_count + 3'd1;
       if (slot_count == 3'd0) flit_width <= tx_width;
+    end
+    if (!rst_n || accepted) begin
+      abandoned <= 1'b0;
+    end else if (slot_count != 3'd0 && !data_slot) begin
+      abandoned <= 1'b1;
     end
   end
 
@@ -149,14 +158,17 @@ module tx_steering #(
       assert ((src_grant & ~src_req) == 0);
       if (src_grant != 0) assert (slot_count == 3'd0 && !data_slot);
 
-      // a data slot needs a presented flit, and a started flit has no gaps
-      if (data_slot) assert (s_tx_valid);
-      if (slot_count != 3'd0) assert (data_slot && tx_width == flit_width);
+      // A data slot needs a presented flit. A started flit has no gaps while
+      // ENABLE is set and its lanes are up, whatever tx_flit_en does.
+      if (data_slot) assert (s_tx_valid && cfg_enable);
+      if (slot_count != 3'd0 && cfg_enable && lanes_up) assert (data_slot && tx_width == flit_width);
       assert (slot_count <= last_slot);
 
-      // ready exactly with the last chunk of the flit
+      // ready exactly with the last chunk of the flit, and only once every
+      // earlier chunk went out on lanes in P0
       if (accepted) assert (data_slot && slot_count == last_slot);
       if (data_slot && slot_count == last_slot) assert (s_tx_ready);
+      if (s_tx_ready) assert (cfg_enable && lanes_up && slot_count == last_slot);
       if (s_tx_ready && !s_tx_valid) assert (slot_count == 3'd0);
     end
   end
@@ -167,6 +179,7 @@ module tx_steering #(
       cover (accepted && tx_width == `OLV_WIDTH_X2);
       cover (accepted && tx_width == `OLV_WIDTH_X4 && tx_flit_busy);
       cover (src_grant[`OLV_SRC_MARKER] && s_tx_valid);
+      cover (accepted && abandoned && tx_width == `OLV_WIDTH_X2);
     end
   end
 
