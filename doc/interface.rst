@@ -512,9 +512,12 @@ starts after the current one ends. Clearing ``L0S_EN`` stops new L0s entries
 and does not force a transmitter out of L0s. Clearing ``L1_EN`` stops new L1
 entries and does not wake a link in L1.
 
-Clearing ``ENABLE`` takes the port to DISABLED at once from any state. Flits
-in the receive assembly are dropped whole and reported, and a flit presented
-on the transmit side stays presented and is not taken.
+Clearing ``ENABLE`` takes the port to DISABLED at once from any state. From
+the cycle after the write's access phase ``ll_link_up`` and ``s_tx_ready`` are
+low, and every lane goes to electrical idle one cycle later. Flits in the
+receive assembly are dropped whole and reported, and a flit presented on the
+transmit side stays presented and is not taken. A flit of which only some
+slots went out is sent again whole, from chunk 0, after the next training.
 
 Reset
 -----

@@ -463,8 +463,7 @@ Tests
        until A is back in L0, and the presented flit must go out first, from
        chunk 0. Every flit A took reaches B or is dropped and reported, with
        an exact count, and so is the part of a flit that B got before A took
-       it. The runs are marked known while the port reaches DISABLED a cycle
-       late and takes the flit in progress.
+       it.
    * - ``test_retrain_l0s``
      - ``retrain_while_following``,
        ``transmit_exit_fails_while_following``,
@@ -674,13 +673,12 @@ its write, training results only in TRAINING) are not checked that way.
      - ``olv_lpm_tx``
      - Every accepted flit leaves once on the active lanes as its chunks in
        order, in consecutive slots. ``s_tx_ready`` is high exactly with the
-       last chunk. No grant falls inside a flit or in a data slot, grants
+       last chunk, and a flit abandoned because ``ENABLE`` was cleared or an
+       active lane left P0 is not accepted and starts again from chunk 0. No grant falls inside a flit or in a data slot, grants
        are one-hot and requested, and a lane carries a word only when it is
        on and reports P0.
      - PDR, unbounded
-     - The power controller and PHY keep the lanes of a flit in progress on
-       and in P0 (assumed). The content of control blocks, which the
-       existing checker compares.
+     - The content of control blocks, which the existing checker compares.
    * - ``width_engine``
      - ``olv_lpm_width``
      - The next WREQ goes out only after an answer with its tag, its

@@ -173,7 +173,9 @@ module olv_lpm #(
   wire                     ev_marker_deadline;
 
   // link layer status
-  assign ll_link_up = (link_state == `OLV_LINK_L0);
+  // The link state follows a clear of ENABLE one cycle after the register
+  // does, so the register also takes the link down at once.
+  assign ll_link_up = (link_state == `OLV_LINK_L0) & cfg_enable;
   assign ll_rx_drop = rx_drop;
 
   // activity seen by the idle timers
