@@ -184,13 +184,25 @@ Receive events and status
        reported whenever one lane is ahead of the reports.
    * - ``rx_check_en``
      - power, rx
-     - Fault checks on the active lanes are on (L0 and L1_ENTRY with the
-       receiver not following the peer in L0s and, in L1_ENTRY, no EIDLE
-       from the peer yet, and a requested training until the peer's TRAIN).
+     - Fault checks on the active lanes are on. They are on in L0, in
+       L1_ENTRY until the peer's EIDLE with target L1, and in a requested
+       training until the peer's first TRAIN, in each case except while the
+       receiver follows the peer in L0s. A requested training is one started
+       by ``CMD.RETRAIN`` or ``ll_retrain_req`` (one kept from L1_ENTRY
+       included) or by a failed transmit L0s exit, while the receiver is
+       checking or following, with no receive fault and no TRAIN from the peer
+       in the entry cycle.
    * - ``rx_peer_idle``
      - power, rx
-     - The peer announced L0s with EIDLE. The receiver expects idle and loss
-       of lock on its active lanes and realigns on the FTS blocks of the exit.
+     - The receiver follows the peer in L0s, from the peer's EIDLE with
+       target L0s on. It expects idle and loss of lock on its active lanes
+       and realigns on the FTS blocks of the exit. Following carries on into a
+       requested training, and can also start there, because the peer may
+       still send flits after its FTS run. It ends when the exit is aligned,
+       on a receive fault (expiry of the receive L0s timer included), or when
+       the port enters any other state. When the exit is aligned in a
+       requested training, the checks come back on and the receiver delivers
+       until the peer's first TRAIN.
    * - ``rx_exit_done``
      - rx, power
      - Pulse: every active lane has a new FTS offset and the alignment has

@@ -190,11 +190,11 @@ module olv_lpm_power #(
   wire wake_in_l1 = s_tx_valid || cfg_wake_req || retrain_now || l1_wake;
   wire wake_in_down = retrain_req || (down_lane0_idle_reg && !lane0_idle);
 
-  // A requested training keeps the receiver checking, and delivering at its
-  // old width, until the peer's first TRAIN. A failed transmit exit is
-  // treated the same, because the peer's direction may still carry flits.
-  wire check_on_entry = rx_check_en && !rx_fault && !rx_peer_train && !rx_exit_fail &&
-                        (retrain_now || tx_exit_fail);
+  // A requested training keeps the receiver delivering at its old width, once
+  // it has followed any L0s exit of the peer, until the peer's first TRAIN. A
+  // failed transmit exit is treated the same, because the peer may still send.
+  wire check_on_entry = (rx_check_en || rx_l0s_reg) && !rx_fault && !rx_peer_train &&
+                        !rx_exit_fail && (retrain_now || tx_exit_fail);
 
   // guard period is over after this cycle unless new lanes leave use
   // A lane stays on for one cycle after it leaves use, and the guard counts
@@ -294,7 +294,7 @@ module olv_lpm_power #(
     train_check_next = train_check_reg;
     if (start_next) begin
       train_check_next = check_on_entry;
-    end else if (rx_peer_train || rx_fault) begin
+    end else if (rx_peer_train || rx_fault || rx_exit_fail) begin
       train_check_next = 1'b0;
     end
     if (link_state_next != `OLV_LINK_TRAINING) begin
@@ -362,6 +362,8 @@ module olv_lpm_power #(
   end
 
   // receiver following the peer in L0s
+  // In a requested training the receiver follows as in L0 for as long as it
+  // still delivers, because the peer may send flits after its FTS run.
   always @(*) begin
     rx_l0s_next = rx_l0s_reg;
     if (!rx_l0s_reg) begin
@@ -369,7 +371,7 @@ module olv_lpm_power #(
     end else if (rx_exit_done) begin
       rx_l0s_next = 1'b0;
     end
-    if (!link_next_up || (!link_in_l0 && !link_in_entry)) begin
+    if (!train_check_next && (!link_next_up || (!link_in_l0 && !link_in_entry))) begin
       rx_l0s_next = 1'b0;
     end
   end
@@ -570,9 +572,9 @@ module olv_lpm_power #(
       tx_flit_en <= (link_state_next == `OLV_LINK_L0) && (tx_l0s_next == `OLV_TXS_L0);
       tx_ctrl_en <= ((link_state_next == `OLV_LINK_TRAINING) && !settle_next) ||
                     (link_next_up && !tx_l0s_owned_next && !l1_eidle_sent_next);
-      rx_check_en <= ((link_state_next == `OLV_LINK_L0) && !rx_l0s_next) ||
-                     ((link_state_next == `OLV_LINK_L1_ENTRY) && !rx_l0s_next && !peer_eidle_now) ||
-                     train_check_next;
+      rx_check_en <= !rx_l0s_next && ((link_state_next == `OLV_LINK_L0) ||
+                                       ((link_state_next == `OLV_LINK_L1_ENTRY) && !peer_eidle_now) ||
+                                       train_check_next);
       tx_tmr_exit_run <= (tx_l0s_next == `OLV_TXS_EXIT) && !tx_phase_next;
       rx_tmr_exit_run <= rx_l0s_next && !lane0_idle;
       preq_req <= preq_req_next;

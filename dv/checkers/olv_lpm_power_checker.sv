@@ -9,6 +9,8 @@ module olv_lpm_power_checker #(
     input logic rst_n,
 
     input logic cfg_enable,
+    input logic cfg_retrain_req,
+    input logic ll_retrain_req,
 
     input logic ll_quiesce_req,
     input logic ll_quiesce_ack,
@@ -42,8 +44,13 @@ module olv_lpm_power_checker #(
 
     input logic rx_check_en,
     input logic rx_peer_idle,
+    input logic rx_fault,
+    input logic rx_peer_train,
+    input logic rx_exit_done,
     input logic tx_tmr_exit_run,
     input logic rx_tmr_exit_run,
+    input logic act_tx_exit_expire,
+    input logic act_rx_exit_expire,
 
     input logic ev_link_up,
     input logic ev_link_down,
@@ -272,7 +279,10 @@ module olv_lpm_power_checker #(
 
   l0s_only_in_l0 :
   assert property (@(posedge clk) disable iff (off)
-      tx_l0s_state != `OLV_TXS_L0 || rx_l0s |-> in_l0 || in_entry);
+      tx_l0s_state != `OLV_TXS_L0 |-> in_l0 || in_entry);
+
+  follow_states :
+  assert property (@(posedge clk) disable iff (off) rx_l0s |-> in_l0 || in_entry || in_training);
 
   l0s_entered_from_l0 :
   assert property (@(posedge clk) disable iff (off) tx_l0s_state == `OLV_TXS_ENTRY && $past(
@@ -314,6 +324,39 @@ module olv_lpm_power_checker #(
 
   check_en_in_l0 :
   assert property (@(posedge clk) disable iff (off) in_l0 && !rx_l0s |-> rx_check_en);
+
+  // following in a requested training
+  logic ll_retrain_last;
+
+  always_ff @(posedge clk) begin
+    ll_retrain_last <= rst_n && ll_retrain_req;
+  end
+
+  wire retrain_requested = cfg_retrain_req || (ll_retrain_req && !ll_retrain_last) ||
+      (tx_tmr_exit_run && act_tx_exit_expire);
+  wire rx_exit_fail = rx_tmr_exit_run && act_rx_exit_expire;
+  wire rx_stop = rx_fault || rx_peer_train || rx_exit_fail;
+
+  follow_kept_in_retrain :
+  assert property (@(posedge clk) disable iff (off)
+      train_start && $past(rx_l0s && retrain_requested && !rx_stop && !rx_exit_done) |-> rx_l0s);
+
+  follow_in_training_only_checked :
+  assert property (@(posedge clk) disable iff (off) in_training && rx_l0s |-> $past(
+      rx_l0s || rx_check_en
+  ));
+
+  follow_end_in_training :
+  assert property (@(posedge clk) disable iff (off) in_training && !rx_l0s && $past(
+      in_training && rx_l0s
+  ) |-> $past(
+      rx_exit_done || rx_stop
+  ));
+
+  checks_after_follow_in_training :
+  assert property (@(posedge clk) disable iff (off) in_training && $past(
+      in_training && rx_l0s && rx_exit_done && !rx_stop
+  ) |-> rx_check_en);
 
   // guard period: lanes that leave use carry IDLE for 8 cycles
   guard_after_eidle :
@@ -416,6 +459,8 @@ module olv_lpm_power_checker #(
       tx_l0s_state == `OLV_TXS_EXIT ##1 tx_l0s_state == `OLV_TXS_L0);
   c_follow :
   cover property (@(posedge clk) disable iff (off) $fell(rx_l0s) && in_l0);
+  c_follow_in_training :
+  cover property (@(posedge clk) disable iff (off) $fell(rx_l0s) && in_training && rx_check_en);
   c_l1 :
   cover property (@(posedge clk) disable iff (off) ev_l1_enter);
   c_l1_wake :
@@ -433,6 +478,8 @@ bind olv_lpm_power olv_lpm_power_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .cfg_enable(cfg_enable),
+    .cfg_retrain_req(cfg_retrain_req),
+    .ll_retrain_req(ll_retrain_req),
     .ll_quiesce_req(ll_quiesce_req),
     .ll_quiesce_ack(ll_quiesce_ack),
     .s_tx_valid(s_tx_valid),
@@ -460,8 +507,13 @@ bind olv_lpm_power olv_lpm_power_checker #(
     .presp_grant(presp_grant),
     .rx_check_en(rx_check_en),
     .rx_peer_idle(rx_peer_idle),
+    .rx_fault(rx_fault),
+    .rx_peer_train(rx_peer_train),
+    .rx_exit_done(rx_exit_done),
     .tx_tmr_exit_run(tx_tmr_exit_run),
     .rx_tmr_exit_run(rx_tmr_exit_run),
+    .act_tx_exit_expire(act_tx_exit_expire),
+    .act_rx_exit_expire(act_rx_exit_expire),
     .ev_link_up(ev_link_up),
     .ev_link_down(ev_link_down),
     .ev_retrain(ev_retrain),
