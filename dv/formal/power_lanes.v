@@ -480,6 +480,45 @@ module power_lanes #(
   end
 `endif
 
+  // Following the peer in L0s into a requested training. The causes are
+  // taken from the pins of the power controller in the cycle before.
+  wire retrain_cause = retrain_request || (tx_tmr_exit_run && act_tx_exit_expire);
+  wire rx_stop = rx_fault || rx_peer_train || (rx_tmr_exit_run && act_rx_exit_expire);
+
+  reg  last_follow = 1'b0;
+  reg  last_check = 1'b0;
+  reg  last_in_training = 1'b0;
+  reg  last_cause = 1'b0;
+  reg  last_stop = 1'b0;
+  reg  last_exit_done = 1'b0;
+
+  always @(posedge clk) begin
+    last_follow      <= rst_n && rx_l0s;
+    last_check       <= rst_n && rx_check_en;
+    last_in_training <= rst_n && in_training;
+    last_cause       <= rst_n && retrain_cause;
+    last_stop        <= rst_n && rx_stop;
+    last_exit_done   <= rst_n && rx_exit_done;
+  end
+
+`ifdef CHECK_STATES
+  always @(*) begin
+    if (started && rst_n) begin
+      if (rx_l0s) assert (in_l0 || in_entry || in_training);
+      if (rx_check_en) assert (!rx_l0s);
+
+      // kept at a requested entry, and in training only while delivering
+      if (train_start && last_follow && last_cause && !last_stop && !last_exit_done) assert (rx_l0s);
+      if (in_training && rx_l0s) assert (last_follow || last_check);
+
+      // ended in training by the exit or a receive fault, checks on after the exit
+      if (in_training && last_in_training && last_follow && !rx_l0s) assert (last_exit_done || last_stop);
+      if (in_training && last_in_training && last_follow && last_exit_done && !last_stop)
+        assert (rx_check_en);
+    end
+  end
+`endif
+
 `ifdef CHECK_PROGRESS
   always @(*) begin
     if (started && rst_n) begin
@@ -514,6 +553,7 @@ module power_lanes #(
       cover (exit_run && exit_target);
       cover (exit_run && in_training);
       cover (late_run && in_training);
+      cover (in_training && last_follow && !rx_l0s && rx_check_en);
     end
   end
 
