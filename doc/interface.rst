@@ -645,9 +645,18 @@ the training:
   Nothing is lost in either direction, because the peer completes its flit
   in progress before it sends TRAIN. A receive fault in this interval stops
   delivery as above.
+- A receiver that follows the peer in L0s when such a training starts keeps
+  following (``STATUS`` bit 10 stays set), and so does one that takes the
+  peer's EIDLE with target L0s in the interval above. Its checks stay off,
+  and its receive L0s timer runs as in L0. When every active lane has
+  delivered a valid FTS and the alignment has moved, following ends, the
+  checks come on in the next cycle, and the receiver delivers at that
+  alignment as above until the first valid TRAIN. An expiry of the timer is
+  a receive fault. A TRAIN that arrives while the receiver still follows
+  ends nothing by itself, as in L0, and the search goes on as usual. Bit
+  10 then stays set until the timer expires or the port leaves TRAINING.
 - After the peer's TRAIN or a wake from L1 there is no flit in flight, and
-  the receiver delivers nothing. The same holds for a receiver that follows
-  the peer in L0s when training starts.
+  the receiver delivers nothing.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -1055,7 +1064,8 @@ Errors
    * - Receive L0s exit timer expires
      - Receive fault
    * - Transmit lanes do not report P0 within ``EXIT_TIMEOUT`` on L0s exit
-     - Training. The receive side keeps delivering until the peer's TRAIN
+     - Training. The receive side keeps delivering until the peer's TRAIN,
+       after following an L0s exit of the peer (see Training, Receive side)
    * - A control block that the state gives no meaning
      - Ignored
    * - ``m_rx_ready`` low while a flit is presented
@@ -1073,7 +1083,8 @@ Errors
 A fault is checked only while the receiver is checking its lanes: in L0
 when it does not follow the peer in L0s, in L1_ENTRY until the peer's
 EIDLE, and in a training started by ``CMD.RETRAIN``, ``ll_retrain_req`` or
-a failed transmit L0s exit until the first valid TRAIN on an active lane.
+a failed transmit L0s exit until the first valid TRAIN on an active lane,
+except while it follows the peer in L0s.
 No flit is lost, duplicated or reordered across a width change, L0s, L1 or
 a requested training. A training caused by a fault can lose flits in flight,
 and the link layer's replay recovers them.

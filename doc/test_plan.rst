@@ -476,9 +476,7 @@ Tests
        return, with every flit delivered and no drop at B, and at least one
        point must put a flit on the lanes while B still followed. With a lane
        of B also losing lock under the second flit, the first must be
-       delivered and the rest dropped and reported exactly. The runs are
-       marked known while a receiver that follows its peer at a requested
-       training delivers nothing.
+       delivered and the rest dropped and reported exactly.
 
 Most runs use ``LANE_W`` 40. Every shipped build also runs
 ``test_x8_traffic`` at ``LANE_W`` 320.
@@ -635,8 +633,7 @@ concurrent assertion in the checker bound into the same unit:
 assertions of ``olv_lpm_power_checker``. The main assumptions of the
 harnesses are assertions there too, so the simulation checks what the
 proofs rest on: the receive widths change only between flits, a data slot
-counts at the receive width, and the lanes of a transmit flit stay on and
-in P0. The register and retraining assumptions (a target changes only with
+counts at the receive width. The register and retraining assumptions (a target changes only with
 its write, training results only in TRAINING) are not checked that way.
 
 .. list-table::
@@ -697,7 +694,11 @@ its write, training results only in TRAINING) are not checked that way.
      - PHY requests by link state: off in DISABLED only, receive P0 and
        transmit P0 or P1 in TRAINING, P1 in L1 and LINK_DOWN, P0s only in
        L0s and on active lanes, never P0s on receive. A lane out of
-       electrical idle is requested and reported in P0.
+       electrical idle is requested and reported in P0. A receiver that
+       follows the peer in L0s at the entry of a requested training keeps
+       following, follows in TRAINING only while it still delivers, stops
+       only on the exit or a receive fault, and has its checks on after an
+       exit aligned in training (and a cover reaches that case).
      - PDR, unbounded
      - The retraining unit (results and width loads only in TRAINING) and
        the receive path (messages free). ``L1_HS_TIMEOUT`` 1 to 4,
