@@ -66,6 +66,8 @@ module olv_lpm_rx #(
   // lane measurements
   wire [       NUM_LANES-1:0] lane_train_seen;
   wire [       NUM_LANES-1:0] lane_fts_seen;
+  wire [       NUM_LANES-1:0] lane_fts_now;
+  wire [     3*NUM_LANES-1:0] lane_offset_now;
   wire [     2*NUM_LANES-1:0] lane_train_found;
   wire [       NUM_LANES-1:0] lane_train_epoch;
   wire [     3*NUM_LANES-1:0] lane_offset;
@@ -119,6 +121,8 @@ module olv_lpm_rx #(
           .slot_eidle  (slot_eidle[lane]),
           .train_seen  (lane_train_seen[lane]),
           .fts_seen    (lane_fts_seen[lane]),
+          .fts_now     (lane_fts_now[lane]),
+          .offset_now  (lane_offset_now[3*lane+:3]),
           .train_found (lane_train_found[2*lane+:2]),
           .train_epoch (lane_train_epoch[lane]),
           .offset      (lane_offset[3*lane+:3]),
@@ -151,6 +155,9 @@ module olv_lpm_rx #(
       .link_state       (link_state),
       .lane_offset      (lane_offset),
       .lane_offset_valid(lane_offset_valid),
+      .lane_lock        (rx_lane_lock),
+      .lane_fts_now     (lane_fts_now),
+      .lane_offset_now  (lane_offset_now),
       .lane_fts_seen    (lane_fts_seen),
       .dsk_train_req    (dsk_train_req),
       .dsk_train_width  (dsk_train_width),

@@ -5,8 +5,9 @@
 // The alignment is one 3-bit register and every lane's delay is the alignment
 // minus the lane's measured offset. Training aligns lanes 0 to w-1 afresh on
 // the latest offset among them. An upshift request and an L0s exit only move
-// the alignment later, by the smallest step of 0 to 2 that fits every lane,
-// and the slots repeated by a later move are marked empty.
+// the alignment later, by the smallest step of 0 to 2 that fits every lane.
+// The slots repeated by an upshift move, and those of an exit that still show
+// the FTS run, are marked empty.
 module olv_lpm_rx_deskew #(
     parameter HAS_X2 = 1
 ) (
@@ -15,6 +16,9 @@ module olv_lpm_rx_deskew #(
     input  wire [                 2:0] link_state,
     input  wire [3*`OLV_NUM_LANES-1:0] lane_offset,
     input  wire [  `OLV_NUM_LANES-1:0] lane_offset_valid,
+    input  wire [  `OLV_NUM_LANES-1:0] lane_lock,
+    input  wire [  `OLV_NUM_LANES-1:0] lane_fts_now,
+    input  wire [3*`OLV_NUM_LANES-1:0] lane_offset_now,
     input  wire [  `OLV_NUM_LANES-1:0] lane_fts_seen,
     input  wire                        dsk_train_req,
     input  wire [                 1:0] dsk_train_width,
@@ -82,43 +86,51 @@ module olv_lpm_rx_deskew #(
     end
   endfunction
 
-  wire                 disabled;
-  wire [NUM_LANES-1:0] active_mask;
+  wire                   disabled;
+  wire [  NUM_LANES-1:0] active_mask;
 
   // training alignment
-  wire [NUM_LANES-1:0] train_mask;
-  reg  [NUM_LANES-1:0] train_candidate;
-  reg  [          2:0] train_align;
-  wire                 train_fit;
+  wire [  NUM_LANES-1:0] train_mask;
+  reg  [  NUM_LANES-1:0] train_candidate;
+  reg  [            2:0] train_align;
+  wire                   train_fit;
 
   // upshift alignment
-  wire [NUM_LANES-1:0] up_mask;
-  wire                 up_fit0;
-  wire                 up_fit1;
-  wire                 up_fit2;
-  wire                 up_fit;
-  wire [          2:0] up_align;
-  reg  [          2:0] pending_align;
-  reg                  pending_valid;
+  wire [  NUM_LANES-1:0] up_mask;
+  wire                   up_fit0;
+  wire                   up_fit1;
+  wire                   up_fit2;
+  wire                   up_fit;
+  wire [            2:0] up_align;
+  reg  [            2:0] pending_align;
+  reg                    pending_valid;
 
   // L0s exit alignment
-  reg                  peer_idle_delayed;
-  reg  [NUM_LANES-1:0] lane_fresh;
-  wire                 exit_start;
-  wire                 exit_ready;
-  wire                 exit_fit0;
-  wire                 exit_fit1;
-  wire                 exit_fit2;
-  wire                 exit_fit;
-  wire [          2:0] exit_align;
-  wire                 exit_apply;
+  reg                    peer_idle_delayed;
+  reg  [  NUM_LANES-1:0] lane_fresh;
+  wire [  NUM_LANES-1:0] lane_ready;
+  wire                   exit_start;
+  wire                   exit_begin;
+  wire                   exit_allowed;
+  reg  [3*NUM_LANES-1:0] exit_lane_fit;
+  reg  [6*NUM_LANES-1:0] exit_lane_delay;
+  wire                   exit_fit0;
+  wire                   exit_fit1;
+  wire                   exit_fit2;
+  wire                   exit_fit;
+  wire [            1:0] exit_step;
+  wire [            2:0] exit_align;
+  wire [2*NUM_LANES-1:0] exit_delays;
+  reg  [  NUM_LANES-1:0] exit_skip1;
+  reg  [  NUM_LANES-1:0] exit_skip2;
+  wire [            1:0] exit_skip;
+  wire                   exit_apply;
 
   // marker alignment
-  wire [          2:0] marker_align;
-  wire [          1:0] marker_step;
-  wire [          1:0] exit_step;
+  wire [            2:0] marker_align;
+  wire [            1:0] marker_step;
 
-  reg  [          1:0] empty_count;
+  reg  [            1:0] empty_count;
 
   assign disabled    = (link_state == `OLV_LINK_DISABLED);
   assign active_mask = width_mask(rx_width);
@@ -156,17 +168,67 @@ module olv_lpm_rx_deskew #(
       (up_fit0 | up_fit1 | up_fit2);
   assign up_align = up_fit0 ? alignment : (up_fit1 ? alignment + 3'd1 : alignment + 3'd2);
 
-  // L0s exit fit, later only
+  // L0s exit. A lane is ready from its first FTS while locked, and the exit
+  // applies in the cycle the last active lane gets ready, so that the new
+  // alignment is in place for the slot after the last FTS even at delay 0.
   assign exit_start = rx_peer_idle & ~peer_idle_delayed;
-  assign exit_ready = exit_wait & rx_peer_idle &
-      (((lane_fresh | lane_fts_seen) & lane_offset_valid & active_mask) == active_mask);
-  assign exit_fit0 = lanes_fit(alignment, lane_offset, active_mask);
-  assign exit_fit1 = lanes_fit(alignment + 3'd1, lane_offset, active_mask);
-  assign exit_fit2 = lanes_fit(alignment + 3'd2, lane_offset, active_mask);
+  assign exit_begin = exit_start & (rx_width != `OLV_WIDTH_NONE);
+  assign lane_ready = (lane_fresh | lane_fts_now) & lane_lock;
+  assign exit_allowed = exit_wait & rx_peer_idle & exit_fit & ~train_apply & ~disabled;
+
+  // Fit and delay of every lane at each step. A ready lane keeps its offset
+  // while it stays locked, so the held one is used. Any other lane can only
+  // get ready with the FTS arriving now, and takes that word's offset. The
+  // FTS check, which follows the CRC, then only decides whether the exit
+  // applies, which keeps the path from the PHY word short. Lanes that do not
+  // fit are parked at delay 0.
+  always @(*) begin : exit_lanes
+    integer       step;
+    integer       lane;
+    integer       index;
+    reg     [2:0] offset_value;
+    reg     [2:0] delay_value;
+    for (step = 0; step < 3; step = step + 1) begin
+      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
+        index = NUM_LANES * step + lane;
+        offset_value = (lane_fresh[lane] | ~active_mask[lane]) ? lane_offset[3*lane+:3] :
+            lane_offset_now[3*lane+:3];
+        delay_value = alignment + step[2:0] - offset_value;
+        exit_lane_fit[index] = (delay_value <= 3'd2);
+        exit_lane_delay[2*index+:2] = (delay_value <= 3'd2) ? delay_value[1:0] : 2'd0;
+      end
+    end
+  end
+
+  assign exit_fit0 = ((exit_lane_fit[0+:NUM_LANES] & active_mask) == active_mask);
+  assign exit_fit1 = ((exit_lane_fit[NUM_LANES+:NUM_LANES] & active_mask) == active_mask);
+  assign exit_fit2 = ((exit_lane_fit[2*NUM_LANES+:NUM_LANES] & active_mask) == active_mask);
   assign exit_fit = exit_fit0 | exit_fit1 | exit_fit2;
-  assign exit_align = exit_fit0 ? alignment : (exit_fit1 ? alignment + 3'd1 : alignment + 3'd2);
-  assign exit_apply = exit_ready & exit_fit & ~train_apply & ~disabled;
-  assign exit_step = exit_align[1:0] - alignment[1:0];
+  assign exit_step = exit_fit0 ? 2'd0 : (exit_fit1 ? 2'd1 : 2'd2);
+  assign exit_align = alignment + {1'b0, exit_step};
+  assign exit_apply = exit_allowed & ((lane_ready & active_mask) == active_mask);
+  assign exit_delays = exit_fit0 ? exit_lane_delay[0+:2*NUM_LANES] :
+      (exit_fit1 ? exit_lane_delay[2*NUM_LANES+:2*NUM_LANES] :
+       exit_lane_delay[4*NUM_LANES+:2*NUM_LANES]);
+
+  // Empty slots after the exit. A lane shows the FTS it delivers now after its
+  // new delay, and one it delivered in the previous cycle a slot earlier. The
+  // slots before those may hold a word from before the lane locked, and all
+  // of them belong to the FTS run, so they are skipped.
+  always @(*) begin : exit_skips
+    integer lane;
+    reg [1:0] delay;
+    reg fts_arriving;
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
+      delay = exit_delays[2*lane+:2];
+      fts_arriving = lane_fts_now[lane] | ~lane_fresh[lane];
+      exit_skip2[lane] = active_mask[lane] & fts_arriving & (delay == 2'd2);
+      exit_skip1[lane] = active_mask[lane] & ((fts_arriving & (delay != 2'd0)) |
+          (lane_fts_seen[lane] & (delay == 2'd2)));
+    end
+  end
+
+  assign exit_skip = (exit_skip2 != 8'h00) ? 2'd2 : ((exit_skip1 != 8'h00) ? 2'd1 : 2'd0);
 
   // marker takes the pending alignment
   assign marker_align = pending_valid ? pending_align : alignment;
@@ -205,8 +267,8 @@ module olv_lpm_rx_deskew #(
       empty_count <= marker_step;
     end else if (exit_apply) begin
       alignment   <= exit_align;
-      lane_delay  <= delays_for(exit_align, lane_offset);
-      empty_count <= exit_step;
+      lane_delay  <= exit_delays;
+      empty_count <= exit_skip;
     end else if (empty_count != 2'd0) begin
       empty_count <= empty_count - 2'd1;
     end
@@ -246,16 +308,12 @@ module olv_lpm_rx_deskew #(
     end else begin
       peer_idle_delayed <= rx_peer_idle;
       rx_exit_done      <= exit_apply;
-      if (exit_start) begin
-        lane_fresh <= {NUM_LANES{1'b0}};
-      end else begin
-        // A lane that loses lock after its FTS may relock at another
-        // latency, so it needs a new FTS before the exit can align.
-        lane_fresh <= (lane_fresh | lane_fts_seen) & lane_offset_valid;
-      end
+      // A lane that loses lock after its FTS may relock at another latency,
+      // so it needs a new FTS before the exit can align.
+      lane_fresh        <= exit_start ? {NUM_LANES{1'b0}} : lane_ready;
       if (disabled | train_apply | exit_apply | ~rx_peer_idle) begin
         exit_wait <= 1'b0;
-      end else if (exit_start && (rx_width != `OLV_WIDTH_NONE)) begin
+      end else if (exit_begin) begin
         exit_wait <= 1'b1;
       end
     end

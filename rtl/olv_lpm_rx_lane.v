@@ -6,9 +6,9 @@
 // word picked by its delay (0 takes the PHY word directly) to the aligned
 // slot, inverted. The entries are written in turn, so both take the PHY word
 // without a mux. The CRC check, lock and idle status travel with the word. A
-// valid TRAIN or FTS arriving on a lane that was already locked in the
-// previous cycle is flagged one cycle later together with the lane's slot
-// offset, the receive counter minus the block's slot field.
+// valid TRAIN or FTS on a locked lane is flagged one cycle later together with
+// the lane's slot offset, the receive counter minus the block's slot field. An
+// FTS and its offset also leave at once, for the L0s exit.
 module olv_lpm_rx_lane #(
     parameter LANE_W     = 320,
     parameter LANE_INDEX = 0
@@ -28,6 +28,8 @@ module olv_lpm_rx_lane #(
     output reg               slot_eidle,
     output reg               train_seen,
     output reg               fts_seen,
+    output wire              fts_now,
+    output wire [       2:0] offset_now,
     output reg  [       1:0] train_found,
     output reg               train_epoch,
     output reg  [       2:0] offset,
@@ -40,7 +42,6 @@ module olv_lpm_rx_lane #(
   wire [       7:0] raw_crc;
   wire              raw_crc_ok;
   wire              raw_lane_ok;
-  wire              raw_settled;
   wire              raw_train;
   wire              raw_fts;
 
@@ -74,13 +75,13 @@ module olv_lpm_rx_lane #(
   assign raw_crc_ok = (raw_crc == phy_data[`OLV_F_CRC]);
   assign raw_lane_ok = (phy_data[`OLV_F_LANE] == LANE_INDEX[2:0]);
 
-  // The PHY may still deliver the word of the first locked cycle at the
-  // latency it had before the lock, so a block there gives no offset.
-  assign raw_settled = phy_lock & entry1_lock;
-  assign raw_train   = raw_settled & phy_ctrl & raw_crc_ok & raw_lane_ok &
+  assign raw_train = phy_lock & phy_ctrl & raw_crc_ok & raw_lane_ok &
       (phy_data[`OLV_F_TYPE] == `OLV_BT_TRAIN);
-  assign raw_fts     = raw_settled & phy_ctrl & raw_crc_ok & raw_lane_ok &
+  assign raw_fts = phy_lock & phy_ctrl & raw_crc_ok & raw_lane_ok &
       (phy_data[`OLV_F_TYPE] == `OLV_BT_FTS);
+
+  assign fts_now = raw_fts;
+  assign offset_now = rx_count - phy_data[`OLV_F_SLOT];
 
   // Data entries, not reset. Entry A is written at the end of a cycle with an
   // even receive count and entry B at the end of an odd one. A shift buffer
@@ -175,7 +176,7 @@ module olv_lpm_rx_lane #(
         train_epoch <= phy_data[`OLV_F_TRAIN_EPOCH];
       end
       if (raw_train | raw_fts) begin
-        offset       <= rx_count - phy_data[`OLV_F_SLOT];
+        offset       <= offset_now;
         offset_valid <= 1'b1;
       end else if (!phy_lock) begin
         offset_valid <= 1'b0;

@@ -145,6 +145,8 @@ module rx_lock_lane #(
   wire              slot_eidle;
   wire              train_seen;
   wire              fts_seen;
+  wire              fts_now;
+  wire [       2:0] offset_now;
   wire [       1:0] train_found;
   wire              train_epoch;
   wire [       2:0] offset;
@@ -170,6 +172,8 @@ module rx_lock_lane #(
       .slot_eidle  (slot_eidle),
       .train_seen  (train_seen),
       .fts_seen    (fts_seen),
+      .fts_now     (fts_now),
+      .offset_now  (offset_now),
       .train_found (train_found),
       .train_epoch (train_epoch),
       .offset      (offset),
