@@ -242,7 +242,9 @@ module olv_lpm_rx_decode (
   assign ctrl_slot = slot_good & slot_is_ctrl & ~inside_flit;
 
   // A lane that was bad at any slot since a fault may come back at another
-  // latency, so it is not trusted (lane_trusted) until training.
+  // latency, so it is not trusted (lane_trusted) until training. While an L0s
+  // exit is pending the deskew holds every lane at delay 2, so a chunk reaches
+  // the loss count only once the exit can no longer deliver it.
   assign fault_mode = halted | slot_abort | vote_abort;
   assign loss_mode = fault_mode | exit_wait;
 

@@ -269,8 +269,17 @@ module olv_lpm_rx_deskew #(
       alignment   <= exit_align;
       lane_delay  <= exit_delays;
       empty_count <= exit_skip;
-    end else if (empty_count != 2'd0) begin
-      empty_count <= empty_count - 2'd1;
+    end else begin
+      // While the exit is pending every lane shows its words two cycles
+      // late. An exit that completes does so at most a cycle after the first
+      // data word arrives, so a data word reaches the slot, and the loss
+      // count, only once the exit can no longer deliver it.
+      if (exit_begin) begin
+        lane_delay <= {NUM_LANES{2'd2}};
+      end
+      if (empty_count != 2'd0) begin
+        empty_count <= empty_count - 2'd1;
+      end
     end
   end
 
