@@ -196,6 +196,34 @@ module olv_lpm_rx_checker #(
   a_exit_done :
   assert property (@(posedge clk) disable iff (!checking) rx_exit_done |-> $past(rx_peer_idle));
 
+  // While an exit is pending every lane shows its words two cycles late, so
+  // a flit counted lost then has no chunk that the exit can still deliver.
+  a_exit_delay :
+  assert property (@(posedge clk) disable iff (!checking)
+      exit_wait |-> lane_delay == {NUM_LANES{2'd2}});
+
+  a_exit_no_drop :
+  assert property (@(posedge clk) disable iff (!checking)
+      lost_slot && exit_wait |-> !rx_exit_done [* 4]);
+
+  // In the two cycles after the exit applied, a lane whose slot word arrived
+  // in the exit cycle or before shows it locked, unless the slot is skipped.
+  // A word from before the lane's counted FTS would not be.
+  logic exit_second;
+
+  always_ff @(posedge clk) begin
+    exit_second <= rst_n && rx_exit_done && !train_apply && !marker_hit;
+  end
+
+  generate
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_exit_lane
+      a_exit_lane_locked :
+      assert property (@(posedge clk) disable iff (!checking)
+          !slot_empty && active[lane] && ((rx_exit_done && lane_delay[2*lane+:2] != 2'd0) ||
+          (exit_second && lane_delay[2*lane+:2] == 2'd2)) |-> slot_lock[lane]);
+    end
+  endgenerate
+
   // coverage
   c_hold :
   cover property (@(posedge clk) disable iff (!checking) m_rx_valid && !m_rx_ready);
@@ -205,6 +233,8 @@ module olv_lpm_rx_checker #(
   cover property (@(posedge clk) disable iff (!checking) vote_abort);
   c_exit :
   cover property (@(posedge clk) disable iff (!checking) rx_exit_done);
+  c_exit_skip :
+  cover property (@(posedge clk) disable iff (!checking) rx_exit_done && slot_empty);
 
 endmodule
 
