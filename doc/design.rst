@@ -205,8 +205,8 @@ Receive events and status
        until the peer's first TRAIN.
    * - ``rx_exit_done``
      - rx, power
-     - Pulse: every active lane has a new FTS offset and the alignment has
-       been moved (later only), so data may follow.
+     - Pulse in the cycle after the last active lane delivered its FTS. The
+       alignment has been moved (later only) and applies from this cycle.
    * - ``rx_width``
      - rx, all
      - Current receive width.
@@ -215,8 +215,34 @@ Deskew and marker arming
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The receiver measures the slot offset of every lane from each valid TRAIN or
-FTS that arrives on it. The alignment is one 3-bit register, and a lane's
-delay is the alignment minus the lane's offset, which must be 0, 1 or 2.
+FTS that arrives on it, including one in the lane's first locked cycle. The
+alignment is one 3-bit register, and a lane's delay is the alignment minus
+the lane's offset, which must be 0, 1 or 2.
+
+When the receiver starts to follow the peer in L0s, every lane's delay is
+set to 2 and stays there until the exit. A lane is ready once it has
+delivered a valid FTS while locked and has stayed locked since. The exit
+applies in the cycle in which the last active lane gets ready: that lane's
+offset is taken from its word as it arrives, the alignment moves later by
+the smallest step of 0 to 2 that fits every active lane, and the new delays
+apply from the next cycle. The slot after the last FTS is therefore handled
+as in L0 at every lane latency of the window, also when the latest lane's
+new delay is 0. For example, when every lane relocks at a latency that
+gives it delay 0 and one lane locks only for the last FTS of the run, that
+FTS arrives in cycle *c*, ``rx_exit_done`` pulses in *c* + 1, and the first
+flit's slot in *c* + 1 is delivered.
+
+A lane whose FTS arrived in the exit cycle, or in the cycle before, may
+show a word from before it locked in the next one or two slots. Those slots
+are marked empty. They can only hold FTS blocks, because every lane has
+delivered an FTS of the same run.
+
+The delay of 2 while the exit is pending keeps the loss count off flits that
+the exit delivers. Since the lanes are at most 2 cycles apart, an exit that
+completes does so no later than one cycle after the first data word arrives
+on the earliest lane, while a data word reaches the slot and the loss count
+two cycles after it arrives. The loss count therefore sees only the chunks
+of an exit that fails, and counts them as after a receive fault.
 
 .. list-table::
    :header-rows: 1
