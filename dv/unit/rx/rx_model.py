@@ -91,7 +91,6 @@ class Scenario:
         self.latencies = []
         self.unlocked = set()
         self.garbled = set()
-        self.slips = {}
         self.width = X8
         self.train_lanes = 0
         self.guard = {}
@@ -260,11 +259,6 @@ class Scenario:
         for cycle in range(first, last + 1):
             self.unlocked.add((lane, cycle))
 
-    def slip(self, lane, arrival, sender):
-        """The lane shows, locked, the word of another sender cycle at the
-        arrival cycle, as a PHY does in its first locked cycle."""
-        self.slips[(lane, arrival)] = sender
-
     def idle_detect(self, lane, first, last):
         """Sender cycles first..last of the lane arrive with idle detected."""
         for cycle in range(first, last + 1):
@@ -289,10 +283,6 @@ class Scenario:
                                                    0, 0, None)
                 else:
                     table[arrival][lane] = Arrival(entry[0], entry[1], 1, 0, cycle)
-        for (lane, arrival), sender in self.slips.items():
-            entry = self.sends[sender][lane]
-            if arrival < cycles and entry is not None:
-                table[arrival][lane] = Arrival(entry[0], entry[1], 1, 0, sender)
         return table
 
 
@@ -347,8 +337,11 @@ class RxModel:
         self.count_width = None
         self.tainted = set()
         self.exit_wait = False
+        self.exit_view = False
         self.peer_idle = 0
         self.exit_start = 0
+        self.lane_phase = [0] * NUM_LANES
+        self.lane_flits = [0] * NUM_LANES
 
     def _train_offsets(self, cycle, lanes):
         """Latency of the latest valid TRAIN or FTS on each lane before cycle,
@@ -418,6 +411,7 @@ class RxModel:
                         exp.realign_steps.append(new_latency - self.latency)
                         self.latency = new_latency
                         self.exit_wait = False
+                        self.exit_view = False
                         self.pending = None
                         exp.exit_data.append(first_fts + fts_count + new_latency)
 
@@ -446,6 +440,7 @@ class RxModel:
                     self.tainted = set()
                     self.pending = None
                     self.exit_wait = False
+                    self.exit_view = False
             if pulses.get("dsk_up_req"):
                 width = pulses["dsk_up_width"]
                 lanes = LANES_OF[width]
@@ -461,7 +456,10 @@ class RxModel:
                 exp.dsk.append((cycle, fit))
             if exit_start and self.width != WIDTH_NONE and not disabled:
                 self.exit_wait = "wait"
+                self.exit_view = True
                 self.exit_start = cycle + 1
+                self.lane_phase = [0] * NUM_LANES
+                self.lane_flits = [0] * NUM_LANES
             if not levels["rx_peer_idle"]:
                 # an exit given up by the power control halts until training
                 if self.exit_wait and not disabled:
@@ -474,6 +472,7 @@ class RxModel:
                 self.tainted = set()
                 self.armed = None
                 self.exit_wait = False
+                self.exit_view = False
                 self.pending = None
                 if self.chunks:
                     self._drop(cycle + 1)
@@ -495,10 +494,9 @@ class RxModel:
         return False
 
     def _settled(self, arrival, lane):
-        """Locked in this cycle and the one before, after the reset release.
-        The first locked cycle may still carry the latency from before the lock."""
-        return (arrival > self.reset_release and self.table[arrival][lane].lock
-                and self.table[arrival - 1][lane].lock)
+        """Locked in this cycle, after the reset release. The word of the
+        first locked cycle already comes at the new latency."""
+        return arrival >= self.reset_release and self.table[arrival][lane].lock
 
     def _prune(self, cycle):
         """Reports that a reset starting at cycle swallows. Registered
@@ -532,18 +530,24 @@ class RxModel:
 
         if self.width == WIDTH_NONE or self.latency is None:
             return
-        sender = cycle - self.latency
-        if sender <= self.last_slot or sender < 0 or sender >= len(self.sc.sends):
-            return
-        self.last_slot = sender
         lanes = LANES_OF[self.width]
-        records = []
-        for lane in range(lanes):
-            delay = self.latency - self.sc.latencies[sender][lane]
-            if 0 <= delay <= 2:
-                records.append(self.table[cycle - delay][lane])
-            else:
-                records.append(Arrival(0, 0, 0, 1, None))
+        if self.exit_view:
+            # From the start of an L0s exit until it applies or training
+            # aligns, every lane shows the word that arrived two cycles ago.
+            sender = None
+            records = [self.table[cycle - 2][lane] for lane in range(lanes)]
+        else:
+            sender = cycle - self.latency
+            if sender <= self.last_slot or sender < 0 or sender >= len(self.sc.sends):
+                return
+            self.last_slot = sender
+            records = []
+            for lane in range(lanes):
+                delay = self.latency - self.sc.latencies[sender][lane]
+                if 0 <= delay <= 2:
+                    records.append(self.table[cycle - delay][lane])
+                else:
+                    records.append(Arrival(0, 0, 0, 1, None))
 
         # aligned TRAIN on an active lane disarms, even while halted
         train_seen = any(
@@ -600,6 +604,9 @@ class RxModel:
         data makes it a chunk of a dropped flit, anything else ends the flit."""
         width = self.count_width or self.width
         good = [record.lock and not record.eidle for record in records]
+        if sender is None:
+            self._lost_by_lane(cycle, records, good, width)
+            return
         trusted = [good[lane] and lane not in self.tainted for lane in range(len(records))]
         # the lowest trusted lane of the counting width decides
         chunk = False
@@ -608,7 +615,7 @@ class RxModel:
                 chunk = not records[lane].ctrl
                 break
         marker_part = False
-        if self.armed is not None and not chunk:
+        if self.armed is not None and not chunk and sender is not None:
             expected = make_block(make_message(MARKER, self.sc.slot_counter(sender),
                                                (self.armed[0] & 3) | ((self.armed[1] & 3) << 2)))
             marker_part = any(trusted[lane] and (records[lane].word & ((1 << 40) - 1)) == expected
@@ -632,6 +639,21 @@ class RxModel:
         self.marked = False
         if marker_part and not switched and not self.exit_wait:
             self.count_width = self.armed[0]
+
+    def _lost_by_lane(self, cycle, records, good, width):
+        """The lanes of an L0s exit are not aligned, so each lane counts the
+        flits it starts, and a drop is reported whenever one lane is ahead."""
+        slots = NUM_LANES // LANES_OF[width]
+        reported = max(self.lane_flits)
+        for lane in range(min(len(records), LANES_OF[width])):
+            if good[lane] and not records[lane].ctrl:
+                if self.lane_phase[lane] == 0:
+                    self.lane_flits[lane] += 1
+                self.lane_phase[lane] = (self.lane_phase[lane] + 1) % slots
+            else:
+                self.lane_phase[lane] = 0
+        if max(self.lane_flits) > reported:
+            self._drop(cycle + 1)
 
     def _data(self, cycle, sender, records, held):
         exp = self.exp

@@ -549,13 +549,14 @@ async def test_l0s_exit(dut):
 
 
 @cocotb.test()
-async def test_l0s_exit_slip(dut):
-    """L0s exit where the last lane to lock shows, in its first locked cycle,
-    an FTS at the latency it had before: only later FTS blocks place it."""
+async def test_l0s_exit_late_lock(dut):
+    """L0s exit where the last lane to lock, one cycle earlier or later than
+    before, delivers only the last FTS of the run, in its first locked cycle:
+    that FTS places it, and the first data slot is delivered."""
     start_clock(dut)
     for width in WIDTHS:
         for change in (1, -1):
-            rng = rng_for("slip%d%d" % (width, change))
+            rng = rng_for("late%d%d" % (width, change))
             sc = Scenario(rng, LANE_W, skews=[1] * 8)
             bring_up(sc, width)
             sc.traffic(8)
@@ -566,23 +567,19 @@ async def test_l0s_exit_slip(dut):
             sc.set_level(follow, rx_check_en=0, rx_peer_idle=1)
             sc.quiet(12)
             last = lanes - 1
-            new_latency = sc.latency[last] + change
-            sc.set_latency(last, new_latency)
+            sc.set_latency(last, sc.latency[last] + change)
             first_fts = sc.now
             fts_count = 8
             sc.exit_fts.append((first_fts, fts_count))
             for lane in range(lanes):
-                sc.unlock(lane, first_fts, first_fts + (2 if lane == last else 0))
-            # first locked cycle of the last lane, still at the old latency
-            lock_arrival = first_fts + 3 + new_latency
-            sc.slip(last, lock_arrival, lock_arrival - (new_latency - change))
+                sc.unlock(lane, first_fts, first_fts + (fts_count - 2 if lane == last else 0))
             sc.fts(fts_count)
             sc.traffic(10)
             sc.set_level(sc.now, rx_peer_idle=0, rx_check_en=1)
             sc.traffic(6)
             cycles = finish(sc)
-            exp = await run_scenario(dut, sc, cycles, "l0s slip %s %+d" % (WIDTH_NAMES[width], change))
-            assert not exp.faults, "l0s slip: the model expects a fault"
+            exp = await run_scenario(dut, sc, cycles, "l0s late lock %s %+d" % (WIDTH_NAMES[width], change))
+            assert exp.exit_data and not exp.faults, "l0s late lock: the model expects no exit or a fault"
 
 
 def flits_between(sc, first, last):
