@@ -1094,7 +1094,10 @@ Flits lost to a fault
 
 From a receive fault until training aligns the receiver again, and while
 the receiver follows the peer in L0s until the FTS blocks have aligned it,
-nothing is delivered and every flit that arrives is dropped whole.
+nothing is delivered and every flit that arrives is dropped whole. A data
+word that an early lane delivers before the exit completes is still held in
+its deskew buffer when the exit's alignment applies, so its flit is
+delivered and not counted.
 ``ll_rx_drop`` and ``CNT_DROP`` count the flits that the receiver dropped
 after it had received at least one of their chunks, and the flits dropped
 for a receive hold, and no other flits. A chunk is received when its data

@@ -350,12 +350,6 @@ Tests
        times, in half of the exits and up to 16 in the others. Every flit
        must be delivered once and in order with nothing reported and no
        training.
-
-       The runs of ``test_l0s_exit`` are marked known while the receiver
-       loses or reports the flit after a lane whose first locked FTS is
-       among the last of the run. Cases a without slack, b and c,
-       ``early_chunks_with_last_fts`` and ``random_relock_exits`` fail on
-       it, and case a with slack passes.
    * - ``test_l0s_exit_fault``
      - ``lane_locks_after_fts_run``
      - As ``late_lane_in_fts_run`` at each width, but a random active lane
