@@ -171,7 +171,9 @@ Receive events and status
        is high, so the peer has entered retraining.
    * - ``rx_fault``
      - rx, power
-     - Pulse, only while ``rx_check_en`` is high: an active lane lost lock or
+     - Pulse, only while ``rx_check_en`` is high or in the first slot after
+       an L0s exit, which the power control has not yet seen: an active
+       lane lost lock or
        went to electrical idle, the active lanes disagreed on the block type,
        a control slot fell inside a flit, a control slot failed the vote while
        armed, or a MARKER arrived unarmed or with a wrong width or tag. From

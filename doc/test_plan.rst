@@ -350,6 +350,13 @@ Tests
        times, in half of the exits and up to 16 in the others. Every flit
        must be delivered once and in order with nothing reported and no
        training.
+   * -
+     - ``lock_lost_after_exit``
+     - As case b without slack at each width, with four flits, and lane 0
+       losing lock for two cycles in the slot right after the last FTS,
+       where the exit has just completed. That is a receive fault in L0, so
+       B must train within 4 cycles, report what it drops, and be back in
+       L0 with ``CNT_RETRAIN`` one higher and the flits after it delivered.
    * - ``test_l0s_exit_fault``
      - ``lane_locks_after_fts_run``
      - As ``late_lane_in_fts_run`` at each width, but a random active lane

@@ -193,6 +193,7 @@ module olv_lpm_rx #(
       .alignment     (alignment),
       .slot_empty    (slot_empty),
       .exit_wait     (exit_wait),
+      .exit_done     (rx_exit_done),
       .rx_peer_idle  (rx_peer_idle),
       .train_apply   (train_apply),
       .flit_partial  (flit_partial),

@@ -26,6 +26,7 @@ module olv_lpm_rx_decode (
     input  wire [                          2:0] alignment,
     input  wire                                 slot_empty,
     input  wire                                 exit_wait,
+    input  wire                                 exit_done,
     input  wire                                 rx_peer_idle,
     input  wire                                 train_apply,
     input  wire                                 flit_partial,
@@ -418,7 +419,7 @@ module olv_lpm_rx_decode (
         vote_armed       <= rx_armed;
         vote_marker_hit  <= marker_hit;
         vote_marker_part <= marker_part;
-        vote_check_en    <= rx_check_en;
+        vote_check_en    <= rx_check_en | exit_done;
       end
     end
   end
@@ -473,12 +474,15 @@ module olv_lpm_rx_decode (
   assign vote_abort = vote_lost_marker | vote_bad_marker;
 
   // halt and fault
+  // The power control turns the checks on only in the second cycle after an
+  // L0s exit, so the slot right after the exit takes its checks from the
+  // exit itself. Otherwise a bad slot there would halt with no training.
   always @(posedge clk) begin
     if (!rst_n) begin
       halted   <= 1'b1;
       rx_fault <= 1'b0;
     end else begin
-      rx_fault <= ((slot_abort & rx_check_en) | (vote_abort & vote_check_en)) & ~disabled;
+      rx_fault <= ((slot_abort & (rx_check_en | exit_done)) | (vote_abort & vote_check_en)) & ~disabled;
       if (disabled) begin
         halted <= 1'b1;
       end else if (train_apply) begin

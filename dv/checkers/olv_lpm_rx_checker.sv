@@ -136,13 +136,22 @@ module olv_lpm_rx_checker #(
   a_msg_or_reject :
   assert property (@(posedge clk) disable iff (!checking) !(rx_msg_valid && rx_ctrl_reject));
 
-  // faults only with checks on
+  // faults only with checks on, or in the slot right after an L0s exit
   a_fault_checked :
   assert property (@(posedge clk) disable iff (!checking) rx_fault |-> $past(
       rx_check_en
   ) || $past(
       rx_check_en, 2
+  ) || $past(
+      rx_exit_done
+  ) || $past(
+      rx_exit_done, 2
   ));
+
+  // a bad slot right after an L0s exit trains, as one in L0 does
+  a_fault_after_exit :
+  assert property (@(posedge clk) disable iff (!checking)
+      slot_abort && rx_exit_done && link_state != `OLV_LINK_DISABLED |=> rx_fault);
 
   // an abort halts delivery
   a_abort_halts :

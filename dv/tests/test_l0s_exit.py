@@ -2,9 +2,12 @@
 
 import cocotb
 
-from olv_const import LANES_OF_WIDTH, REG_L0S_EXIT, WIDTH_NAME, WIDTH_X8
+from olv_blocks import Block
+from olv_const import BT_FTS, LANES_OF_WIDTH, REG_CNT_RETRAIN, REG_L0S_EXIT, WIDTH_NAME, WIDTH_X8
 from olv_flows import (
+    FULL,
     bring_up_follower,
+    burst_done,
     check_clean_exit,
     exit_counters,
     exit_timeouts,
@@ -12,7 +15,10 @@ from olv_flows import (
     l0s_exit,
     latency_window,
     make_pair,
+    negotiation_bound,
     set_transmit_width,
+    settle_and_compare,
+    training_bound,
 )
 from olv_link import CheckError
 
@@ -159,4 +165,86 @@ async def random_relock_exits(dut):
             raise CheckError("bench: lanes %s delivered no FTS while locked" % short)
     bench.log.info("exits by slack: %s", slacks)
     await check_clean_exit(bench, start)
+    await finish(bench)
+
+
+class LockLossAfterExit:
+    """Takes lock away from a lane on B's pins in the cycle after a watched lane's first locked FTS.
+
+    Runs as a bench hook, which sees B's lane pins as the PHY model has set
+    them for the next cycle.
+    """
+
+    def __init__(self, bench, watched, dropped, latency):
+        self.bench = bench
+        self.watched = watched
+        self.dropped = dropped
+        self.latency = latency
+        self.fts_pins = None
+        self.dropped_pins = None
+
+    def __call__(self, cycle):
+        b = self.bench.b
+        pins = cycle + 1
+        if self.fts_pins is None:
+            bit = 1 << self.watched
+            if b.next_rx_lock & bit and b.next_rx_ctrl & bit:
+                word = b.next_rx_data >> (self.watched * self.bench.lane_w)
+                block = Block(word)
+                if block.type == BT_FTS and block.crc_ok:
+                    self.fts_pins = pins
+                    self.bench.channel_ab.drop_lock([self.dropped], 2, relock_latency=self.latency)
+        elif self.dropped_pins is None and pins == self.fts_pins + 1:
+            if b.next_rx_lock & (1 << self.dropped):
+                raise CheckError("bench: lane %d still locked in cycle %d" % (self.dropped, pins))
+            self.dropped_pins = pins
+
+
+@cocotb.test()
+@cocotb.parametrize(width=WIDTHS)
+async def lock_lost_after_exit(dut, width):
+    """A lane loses lock in the first slot after an L0s exit, which is a receive fault in L0.
+
+    As case b of late_lane_in_fts_run without slack, the last active lane's
+    only locked FTS is the last of the run, so the exit completes in the
+    cycle of that FTS and the next slot carries the flit. Lane 0 loses lock
+    for two cycles in that slot. The receiver follows the peer no longer, so
+    B must train at once, report what it drops, and come back to L0.
+    """
+    bench, model = await make_pair(dut, timeouts=exit_timeouts(12), variant=width)
+    _, high = latency_window(bench)
+    bench.channel_ab.hold_latency({lane: high for lane in range(8)})
+    a, b = bench.a, bench.b
+    b.source.set_rate(0.0)
+    await bring_up_follower(bench, model, width)
+    lanes = LANES_OF_WIDTH[width]
+    start = await exit_counters(bench, b)
+
+    late = lanes - 1
+    plan = {lane: (PROMPT_RELOCK, high) for lane in range(lanes)}
+    plan[late] = (11, high)
+    loss = LockLossAfterExit(bench, late, 0, high)
+    bench.hooks.append(loss)
+    a.scoreboard.drops_allowed = True
+    try:
+        watch = await l0s_exit(bench, model, plan, flits=4, training_expected=True)
+    finally:
+        bench.hooks.remove(loss)
+    watch.check_plan(plan)
+    if loss.dropped_pins is None or watch.fts[late] != [loss.fts_pins]:
+        raise CheckError("bench: lane 0 lost lock in %s, lane %d's FTS while locked %s"
+                         % (loss.dropped_pins, late, watch.fts[late]))
+    if watch.link_fall > loss.dropped_pins + 4:
+        raise CheckError("port B: ll_link_up fell in cycle %d, lane 0 lost lock in %d"
+                         % (watch.link_fall, loss.dropped_pins))
+
+    model.train()
+    await bench.wait_link_up(training_bound(bench))
+    await settle_and_compare(bench, model, negotiation_bound(bench), FULL)
+    a.scoreboard.drops_allowed = False
+    count = await bench.read(b, REG_CNT_RETRAIN)
+    if count != start["retrain"] + 1:
+        raise CheckError("port B: CNT_RETRAIN went from %d to %d" % (start["retrain"], count))
+    a.source.set_rate(1.0, limit=a.source.taken_total + 20)
+    await bench.wait_until(lambda: burst_done(a), 400, "flits after the training")
     await finish(bench)
