@@ -172,8 +172,10 @@ Receive events and status
    * - ``rx_fault``
      - rx, power
      - Pulse, only while ``rx_check_en`` is high or in the first slot after
-       an L0s exit, which the power control has not yet seen: an active
-       lane lost lock or
+       an L0s exit, which the power control has not yet seen. The slot of
+       the cycle in which following starts is skipped, because the checks
+       are already off there and the exit wait has not begun. The causes:
+       an active lane lost lock or
        went to electrical idle, the active lanes disagreed on the block type,
        a control slot fell inside a flit, a control slot failed the vote while
        armed, or a MARKER arrived unarmed or with a wrong width or tag. From

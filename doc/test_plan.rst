@@ -357,6 +357,13 @@ Tests
        where the exit has just completed. That is a receive fault in L0, so
        B must train within 4 cycles, report what it drops, and be back in
        L0 with ``CNT_RETRAIN`` one higher and the flits after it delivered.
+   * -
+     - ``lock_lost_as_following_starts``
+     - Ten L0s entries of port A at x8, with lane 1 of B losing lock for
+       one cycle 1 to 10 cycles after A's EIDLE reaches lane 0. B either
+       still checks and trains, or already follows and realigns the lane
+       on the FTS blocks, and in both cases the four flits that wake A must
+       be delivered. The trainings per offset are logged.
    * - ``test_l0s_exit_fault``
      - ``lane_locks_after_fts_run``
      - As ``late_lane_in_fts_run`` at each width, but a random active lane

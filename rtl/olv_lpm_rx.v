@@ -80,6 +80,7 @@ module olv_lpm_rx #(
   wire                        slot_empty;
   wire                        train_apply;
   wire                        exit_wait;
+  wire                        follow_start;
 
   // slot decode
   wire                        data_slot;
@@ -173,6 +174,7 @@ module olv_lpm_rx #(
       .slot_empty       (slot_empty),
       .train_apply      (train_apply),
       .exit_wait        (exit_wait),
+      .follow_start     (follow_start),
       .dsk_done         (dsk_done),
       .dsk_fit          (dsk_fit),
       .rx_exit_done     (rx_exit_done)
@@ -194,6 +196,7 @@ module olv_lpm_rx #(
       .slot_empty    (slot_empty),
       .exit_wait     (exit_wait),
       .exit_done     (rx_exit_done),
+      .follow_start  (follow_start),
       .rx_peer_idle  (rx_peer_idle),
       .train_apply   (train_apply),
       .flit_partial  (flit_partial),

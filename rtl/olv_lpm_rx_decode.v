@@ -27,6 +27,7 @@ module olv_lpm_rx_decode (
     input  wire                                 slot_empty,
     input  wire                                 exit_wait,
     input  wire                                 exit_done,
+    input  wire                                 follow_start,
     input  wire                                 rx_peer_idle,
     input  wire                                 train_apply,
     input  wire                                 flit_partial,
@@ -215,7 +216,10 @@ module olv_lpm_rx_decode (
 
   // slot classification
   assign slot_live = ~slot_empty & ~disabled & (active_mask != 8'h00);
-  assign slot_considered = slot_live & ~halted & ~exit_wait;
+  // The power control stops the checks in the cycle following starts, and
+  // the exit wait begins a cycle later, so that slot is skipped. It holds the
+  // peer's guard IDLE, and a bad lane there must not halt the receiver.
+  assign slot_considered = slot_live & ~halted & ~exit_wait & ~follow_start;
   assign lane_good = active_mask & slot_lock & ~slot_eidle;
   assign lane_trusted = lane_good & ~lane_tainted;
   assign lane_bad = active_mask & ~lane_trusted;

@@ -34,6 +34,7 @@ module olv_lpm_rx_deskew #(
     output wire                        slot_empty,
     output wire                        train_apply,
     output reg                         exit_wait,
+    output wire                        follow_start,
     output reg                         dsk_done,
     output reg                         dsk_fit,
     output reg                         rx_exit_done
@@ -172,6 +173,7 @@ module olv_lpm_rx_deskew #(
   // applies in the cycle the last active lane gets ready, so that the new
   // alignment is in place for the slot after the last FTS even at delay 0.
   assign exit_start = rx_peer_idle & ~peer_idle_delayed;
+  assign follow_start = exit_start;
   assign exit_begin = exit_start & (rx_width != `OLV_WIDTH_NONE);
   assign lane_ready = (lane_fresh | lane_fts_now) & lane_lock;
   assign exit_allowed = exit_wait & rx_peer_idle & exit_fit & ~train_apply & ~disabled;

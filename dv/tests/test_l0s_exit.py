@@ -3,15 +3,18 @@
 import cocotb
 
 from olv_blocks import Block
-from olv_const import BT_FTS, LANES_OF_WIDTH, REG_CNT_RETRAIN, REG_L0S_EXIT, WIDTH_NAME, WIDTH_X8
+from olv_const import BT_EIDLE, BT_FTS, LANES_OF_WIDTH, REG_CNT_RETRAIN, REG_L0S_EXIT, WIDTH_NAME, WIDTH_X8
 from olv_flows import (
+    EXIT_REPORT_WAIT,
     FULL,
     bring_up_follower,
     burst_done,
     check_clean_exit,
+    entry_bound,
     exit_counters,
     exit_timeouts,
     follower_widths,
+    in_l0s,
     l0s_exit,
     latency_window,
     make_pair,
@@ -247,4 +250,79 @@ async def lock_lost_after_exit(dut, width):
         raise CheckError("port B: CNT_RETRAIN went from %d to %d" % (start["retrain"], count))
     a.source.set_rate(1.0, limit=a.source.taken_total + 20)
     await bench.wait_until(lambda: burst_done(a), 400, "flits after the training")
+    await finish(bench)
+
+
+class LockLossAfterEidle:
+    """Takes lock away from a lane on B's pins a set number of cycles after the peer's EIDLE reaches lane 0."""
+
+    def __init__(self, bench, dropped, offset, latency):
+        self.bench = bench
+        self.dropped = dropped
+        self.offset = offset
+        self.latency = latency
+        self.eidle_pins = None
+        self.dropped_pins = None
+
+    def __call__(self, cycle):
+        b = self.bench.b
+        pins = cycle + 1
+        if self.eidle_pins is None:
+            if b.next_rx_lock & 1 and b.next_rx_ctrl & 1:
+                block = Block(b.next_rx_data)
+                if block.type == BT_EIDLE and block.crc_ok and not block.field("eidle_l1"):
+                    self.eidle_pins = pins
+        elif self.dropped_pins is None and pins == self.eidle_pins + self.offset:
+            self.bench.channel_ab.drop_lock([self.dropped], 1, relock_latency=self.latency)
+            self.dropped_pins = pins + 1
+
+
+@cocotb.test()
+async def lock_lost_as_following_starts(dut):
+    """A lane loses lock for one cycle 1 to 10 cycles after the peer's EIDLE with target L0s arrives.
+
+    Depending on the cycle, B either still checks its lanes and trains on
+    the loss, or already follows the peer and realigns the lane on the FTS
+    blocks of the exit. Either way the flits that A then sends must reach B,
+    once and in order, and B must never sit in L0 without delivering them.
+    """
+    bench, model = await make_pair(dut, timeouts=exit_timeouts(12), variant=7)
+    _, high = latency_window(bench)
+    bench.channel_ab.hold_latency({lane: high for lane in range(8)})
+    a, b = bench.a, bench.b
+    b.source.set_rate(0.0)
+    await bring_up_follower(bench, model, WIDTH_X8)
+    outcomes = []
+    for offset in range(1, 11):
+        # A awake first, so its next entry sends the EIDLE under test
+        target = a.scoreboard.delivered_total + 1
+        a.source.set_rate(1.0, limit=a.source.taken_total + 1)
+        await bench.wait_until(lambda: a.scoreboard.delivered_total >= target,
+                               bench.timeouts.exit_timeout + bench.phy_config.p0s_exit_latency + 200,
+                               "a flit delivered at port B")
+        start = await exit_counters(bench, b)
+        loss = LockLossAfterEidle(bench, 1, offset, high)
+        bench.hooks.append(loss)
+        a.scoreboard.drops_allowed = True
+        try:
+            await bench.wait_until(lambda: loss.dropped_pins is not None, entry_bound(bench) + 200,
+                                   "lane 1's lock loss after the EIDLE")
+            await bench.wait_until(lambda: b.link_up and in_l0s(bench, model, a),
+                                   training_bound(bench) + entry_bound(bench) + 200, "port A in L0s with B up")
+        finally:
+            bench.hooks.remove(loss)
+        bench.log.info("offset %d: EIDLE on lane 0 in cycle %d, lane 1 unlocked in %d, A in L0s by %d",
+                       offset, loss.eidle_pins, loss.dropped_pins, bench.cycle)
+        target = a.scoreboard.delivered_total + 4
+        a.source.set_rate(1.0, limit=a.source.taken_total + 4)
+        limit = training_bound(bench) + bench.timeouts.exit_timeout + bench.phy_config.p0s_exit_latency + 200
+        await bench.wait_until(lambda: a.scoreboard.delivered_total >= target, limit, "4 flits delivered at port B")
+        await bench.cycles(EXIT_REPORT_WAIT)
+        trained = await bench.read(b, REG_CNT_RETRAIN) - start["retrain"]
+        outcomes.append((offset, trained))
+        if trained:
+            model.train()
+            await settle_and_compare(bench, model, negotiation_bound(bench), FULL)
+    a.scoreboard.drops_allowed = False
+    bench.log.info("lock loss offset after the EIDLE and trainings at B: %s", outcomes)
     await finish(bench)
