@@ -26,5 +26,10 @@ export PRE_CTS_TCL = $(LAYOUT_DIR)layout_cts.tcl
 
 export NUM_CORES = 4
 
+# The hold repair after global routing works on estimated wires. With no
+# margin the routed wires left hold at WC 5.5 ps short, so the repair aims
+# 20 ps above zero.
+export HOLD_SLACK_MARGIN = 20
+
 # slack per corner and unrouted nets, for the sign-off summary
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)layout_signoff.tcl
