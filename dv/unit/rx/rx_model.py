@@ -415,7 +415,7 @@ class RxModel:
                         self.pending = None
                         exp.exit_data.append(first_fts + fts_count + new_latency)
 
-            self._slot(cycle, check_en, disabled, ready)
+            self._slot(cycle, check_en, disabled, ready, exit_start)
 
             # control inputs act at the end of the cycle
             if pulses.get("rx_arm"):
@@ -517,7 +517,7 @@ class RxModel:
         self.exp.drops += 1
         self.exp.drop_cycles.append(cycle)
 
-    def _slot(self, cycle, check_en, disabled, ready):
+    def _slot(self, cycle, check_en, disabled, ready, follow_start=False):
         exp = self.exp
         held = self.presented is not None and not ready
         if self.presented is not None and ready and not disabled:
@@ -559,6 +559,11 @@ class RxModel:
                 exp.peer_trains.append(cycle + 1)
 
         if disabled:
+            if train_seen:
+                self.armed = None
+            return
+        # the slot of the cycle in which following starts is not used
+        if follow_start and not self.halted:
             if train_seen:
                 self.armed = None
             return
