@@ -143,6 +143,13 @@ Tests
        with a lane whose PHY never acknowledges a transmit or receive power
        request.
    * -
+     - ``skew_beyond_window``
+     - Lane 4 or lane 7 from A to B arrives 3 cycles after the others, so
+       the PHY breaks its window on purpose. B's x8 try finds the lanes
+       locked and trained but not fitting the deskew buffers and fails at
+       once, the x4 try succeeds, and A transmits at x4 with its upshift
+       refused. Traffic in both directions follows.
+   * -
      - ``cfg_majority``
      - CFG blocks with a bad CRC on some lanes for the whole configuration.
        With lane 0 or another single lane bad in each direction, 7 of 8

@@ -13,6 +13,7 @@ from olv_const import (
     REG_CNT_RETRAIN,
     REG_IRQ_ENABLE,
     REG_IRQ_STATUS,
+    WIDTH_X4,
 )
 from olv_flows import (
     FULL,
@@ -266,6 +267,36 @@ async def cfg_half_lanes_lost(dut):
     model.train()
     await wait_trained(bench, model, start)
     await settle_and_compare(bench, model, negotiation_bound(bench), FULL)
+    await burst(bench)
+    await bench.drain()
+    bench.final_checks()
+    await bench.check_drop_counters()
+
+
+@cocotb.test()
+@cocotb.parametrize(lane=[4, 7])
+async def skew_beyond_window(dut, lane):
+    """One A-to-B lane arrives 3 cycles after the others, one more than the deskew buffers take.
+
+    The PHY breaks its latency window here on purpose. B's x8 try finds
+    every lane locked and trained with offsets spanning 3, so it fails at
+    once, and the x4 try succeeds without that lane: A transmits at x4, and
+    its upshift back to x8 is refused.
+    """
+    bench, model = await make_pair(dut, variant=300 + lane)
+    config = bench.phy_config
+    config.skew = 3
+    base = config.base_latency
+    latencies = {other: base for other in range(8)}
+    latencies[lane] = base + 3
+    bench.channel_ab.hold_latency(latencies)
+    bench.channel_ba.hold_latency({other: bench.channel_ba.latency[other] for other in range(8)})
+    model.fail_lanes("A", [lane])
+    await bring_up(bench, model)
+    status = await bench.status(bench.b)
+    if status["rx_width"] != WIDTH_X4:
+        raise CheckError("port B: receive width %s with lane %d 3 cycles late, expected x4"
+                         % (status["rx_width"], lane))
     await burst(bench)
     await bench.drain()
     bench.final_checks()
