@@ -174,11 +174,11 @@ Receive events and status
      - Pulse, only while ``rx_check_en`` is high or in the first slot after
        an L0s exit, which the power control has not yet seen. The slot of
        the cycle in which following starts is skipped, because the checks
-       are already off there and the exit wait has not begun. The causes:
-       an active lane lost lock or
-       went to electrical idle, the active lanes disagreed on the block type,
-       a control slot fell inside a flit, a control slot failed the vote while
-       armed, or a MARKER arrived unarmed or with a wrong width or tag. From
+       are already off there and the exit wait has not begun. The causes
+       are an active lane that lost lock or went to electrical idle, active
+       lanes that disagreed on the block type, a control slot inside a flit,
+       a control slot that failed the vote while armed, and a MARKER that
+       arrived unarmed or with a wrong width or tag. From
        the faulty slot on the receiver delivers nothing until a training
        deskew succeeds.
    * - ``rx_drop``

@@ -109,25 +109,25 @@ make target named beside it.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
-| Default build, ASAP7 | under 30,000 cells | 26,873 cells, 8,986 flops | `make synth` |
-| Control units (regs, activity, power, width, retrain) | under 6,000 cells and 900 flops | 4,182 cells, 748 flops | `make synth` |
-| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +417 ps | `make synth` |
+| Default build, ASAP7 | under 30,000 cells | 27,039 cells, 8,986 flops | `make synth` |
+| Control units (regs, activity, power, width, retrain) | under 6,000 cells and 900 flops | 4,169 cells, 748 flops | `make synth` |
+| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +446 ps | `make synth` |
 | Downshift, `s_tx_ready` low beyond the flit in progress | 8 cycles | 2 cycles | `make test` |
 | Upshift, WACK at the receive lanes to the first new-width word | 16 cycles | 8 cycles | `make test` |
 | L0s exit, flit presented to its first word on the lanes | P0s exit latency + FTS count + 8 (36 and 37 cycles in the two runs) | 30 and 31 cycles | `make test` |
-| Self-checking tests, four shipped builds and a mixed pair | all pass | 810 passed, 0 failed, none marked known (57 runs) | `make test` |
-| Line coverage of `rtl/olv_lpm*.v` | 90 % | 98.7 % (687 of 696), lowest file `olv_lpm_power_l1.v` at 94.9 % | `make coverage` |
-| Branch coverage of `rtl/olv_lpm*.v` | 90 % | 98.3 % (401 of 408), lowest file `olv_lpm_power_l1.v` at 91.7 % | `make coverage` |
-| Cover points (checker `cover property` and testbench) | every one hit | 23 of 23 checker points and 13 of 13 testbench points hit, nothing excluded | `make coverage` |
+| Self-checking tests, four shipped builds and a mixed pair | all pass | 986 passed, 0 failed (75 runs), and the 6 cases of the 2 runs of `test_l0s_exit_bound` failing as marked known (see Known issues) | `make test` |
+| Line coverage of `rtl/olv_lpm*.v` | 90 % | 98.7 % (710 of 719), lowest file `olv_lpm_power_l1.v` at 94.9 % | `make coverage` |
+| Branch coverage of `rtl/olv_lpm*.v` | 90 % | 98.3 % (413 of 420), lowest file `olv_lpm_power_l1.v` at 91.7 % | `make coverage` |
+| Cover points (checker `cover property` and testbench) | every one hit | 25 of 25 checker points and 13 of 13 testbench points hit, nothing excluded | `make coverage` |
 | Formal proofs | every one passes | 15 of 15 jobs pass: 9 unbounded proofs (PDR or k-induction) and 6 cover tasks | `make formal` |
 | Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 27 killed, 3 proved equivalent (m17, m22, m30), none waived; row m24 left the count because its line was rewritten, and m31 was drawn in its place | `make mutants` |
-| Setup WNS and TNS at WC, BC | 0 ps or more | +49.7 ps and 0 ps at WC, +235.5 ps and 0 ps at BC | `make pnr` |
-| Hold WNS at WC, BC | 0 ps or more | +17.5 ps at WC, +9.7 ps at BC | `make pnr` |
-| Routing | every net routed, no router DRC violation | 46,912 nets routed, none open, 0 violations | `make pnr` |
-| Die and cell area | none | die 270 x 270 um (72,900 um2), cells 5,927 um2 (8.4 % of the core) | `make pnr` |
+| Setup WNS and TNS at WC, BC | 0 ps or more | +129.6 ps and 0 ps at WC, +271.8 ps and 0 ps at BC | `make pnr` |
+| Hold WNS at WC, BC | 0 ps or more | +13.1 ps at WC, +13.7 ps at BC | `make pnr` |
+| Routing | every net routed, no router DRC violation | 52,045 nets routed, none open, 0 violations | `make pnr` |
+| Die and cell area | none | die 270 x 270 um (72,900 um2), cells 6,329 um2 (9.0 % of the core) | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Gate-level pair test of the synthesized netlist | passes | passed | `make pnr` |
-| Every output of both ports, RTL against the synthesized netlist (`l0s_across_width_changes`, seed 3, full width) | equal in every cycle | equal in all 2,364 cycles, `m_rx_data` from the first flit | `make pnr` |
+| Every output of both ports, RTL against the synthesized netlist (`l0s_across_width_changes`, seed 3, full width) | equal in every cycle | equal in all 2,222 cycles, `m_rx_data` from the first flit | `make pnr` |
 | Control outputs after reset from unknown flops | all known | all known for 64 cycles after reset, synthesized and routed netlist | `make pnr` |
 
 Synthesis per unit (`make synth`, ASAP7 RVT, slow corner):
@@ -135,13 +135,13 @@ Synthesis per unit (`make synth`, ASAP7 RVT, slow corner):
 | Unit | Cells | Flops |
 |---|---|---|
 | Top (wiring and input buffers) | 1,149 | 0 |
-| Register file and counters (`olv_lpm_regs`) | 2,062 | 435 |
-| Activity monitor (`olv_lpm_activity`) | 324 | 47 |
-| Power-state controller (`olv_lpm_power`) | 829 | 118 |
-| Width negotiation (`olv_lpm_width`) | 578 | 85 |
-| Retraining (`olv_lpm_retrain`) | 389 | 63 |
-| Transmit path (`olv_lpm_tx`) | 1,880 | 13 |
-| Receive path (`olv_lpm_rx`) | 19,662 | 8,225 |
+| Register file and counters (`olv_lpm_regs`) | 2,068 | 435 |
+| Activity monitor (`olv_lpm_activity`) | 321 | 47 |
+| Power-state controller (`olv_lpm_power`) | 815 | 118 |
+| Width negotiation (`olv_lpm_width`) | 579 | 85 |
+| Retraining (`olv_lpm_retrain`) | 386 | 63 |
+| Transmit path (`olv_lpm_tx`) | 1,886 | 13 |
+| Receive path (`olv_lpm_rx`) | 19,835 | 8,225 |
 
 The latency figures are the worst case over the runs of `test_width` and
 `test_l0s` at `LANE_W` 320, as defined in the interface specification,
@@ -170,26 +170,40 @@ netlists, and releases the synthesized and the routed netlist from reset
 with every flop unknown (`dv/gate/olv_lpm_xstart_tb.sv`). It also runs
 `l0s_across_width_changes` (seed 3) on the RTL and on the synthesized
 netlists and compares every output of both ports in every cycle. Every check runs
-even when another fails, and the target fails if any does. `make -j2 pnr`
-took about 13 minutes for both blocks, four threads a step on a shared
-machine, and is not part of CI.
+even when another fails, and the target fails if any does. Its two halves,
+run one after the other with four threads a step on a shared machine, took
+about 8 minutes for Olivares-LPM and 15 minutes for Olivares-RPL. `make pnr`
+is not part of CI.
 
 The reset is left untimed until the resizer has buffered it, and is timed
 from clock tree synthesis on. Port delays count from the clock at our own
 flops, so the top level must balance the clocks of the link layer and the
-PHY with ours (our tree is 315 to 381 ps deep at WC). The ports toward
-Olivares-RPL take the split of the interface specification, section
-Integration (`m_rx_data` valid by 600 ps, `s_tx_ready` by 1,050 ps, the other outputs
-to the layer by 1,100 ps, and the layer's outputs arriving by 625 ps,
-`ll_quiesce_ack` by 1,700 ps), and every other port a fifth of the period outside the block, as
-in synthesis. The worst setup path at WC runs from `phy_tx_pstate` to
-`s_tx_ready` (+49.7 ps), which the split leaves 1,050 ps for.
+PHY with ours (our tree is up to about 365 ps deep at WC). The ports
+toward Olivares-RPL take the split of the interface specification, section
+Integration (`m_rx_data` valid by 600 ps, `s_tx_ready` by 1,050 ps, the
+other outputs to the layer by 1,100 ps, and the layer's outputs arriving by
+625 ps, `ll_quiesce_ack` by 1,700 ps), and every other port a fifth of the
+period outside the block, as in synthesis. For hold, every input may change
+30 ps after the clock, which is the clock-to-Q of the smallest ASAP7 flop at
+BC (32 ps) less a little, and the outputs to the layer must hold their value
+until 30 ps after it, the hold split of the same section. The other outputs
+give a capturing flop 20 ps of hold. The hold repair after global routing
+aims 20 ps above zero, because the routed wires move hold paths by a few ps.
+The worst setup path at WC runs from `phy_tx_pstate` to `s_tx_ready`
+(+129.6 ps), which the split leaves 1,050 ps for, and the worst hold path
+from `phy_rx_data` straight into a deskew entry (+13.1 ps at WC).
 
 ### Known issues
 
 None of these loses or corrupts a flit that the interface specification
 says is delivered, and none is a hang.
 
+- With `EXIT_TIMEOUT` 80, a receive L0s exit that fails trains with
+  `ll_link_up` low 82 cycles after lane 0 left electrical idle, where the
+  interface specification (L0s, Receiver) says at most `EXIT_TIMEOUT`
+  cycles. The runs of `test_l0s_exit_bound` check that bound and are
+  marked known. The exit fails into training as specified, and no flit is
+  lost beyond the fault rules.
 - A flit lost to a fault is counted in `CNT_DROP` only when the receiver
   saw one of its chunks, and the count is exact only while one lane of the
   width stays locked and receives every flit that any lane receives.
@@ -211,7 +225,7 @@ says is delivered, and none is a hang.
   checked in the width model.
 - `make pnr` is not part of CI. Its gate-level checks are one pair test and
   one run compared output for output with the RTL
-  (`l0s_across_width_changes`, 2,364 cycles at full width). A probe showed
+  (`l0s_across_width_changes`, 2,222 cycles at full width). A probe showed
   that the pair test misses a wrong gate that the equivalence check finds
   (one AND gate of the power unit made an OR gate).
 - The equivalence check compares the clock-gate cell on both sides, so it
@@ -366,11 +380,11 @@ values.
 | Branch coverage of `rtl/olv_rpl*.v` | 90 % | 100 % (236 of 236) | `make coverage` |
 | Cover points (checker `cover property` and testbench) | every one hit | 51 of 52 checker points and 24 of 24 testbench points hit, and the one-port RAM's `read_after_write` excluded as unreachable | `make coverage` |
 | Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 25 killed, 5 proved equivalent (m43, m45, m63, m95, m96), none waived; rows m34, m37, m41, m47, m52 and m60 left the count because their lines are gone, and m62 to m64 and m95 to m97 were drawn in their place | `make mutants` |
-| Setup WNS and TNS at WC, BC | 0 ps or more | +105.1 ps and 0 ps at WC, +193.2 ps and 0 ps at BC | `make pnr` |
-| Hold WNS at WC, BC | 0 ps or more | +59.6 ps at WC, +25.2 ps at BC | `make pnr` |
-| Routing | every net routed, no router DRC violation | 116,931 nets routed, none open, 0 violations | `make pnr` |
-| Die, cell and macro area | none | die 320 x 320 um (102,400 um2), cells 12,307 um2 (20.3 % of the core beside the macros), 49 macros 38,885 um2 | `make pnr` |
-| Routed netlist against the RTL, macros compared at their pins | equivalent | equivalent in 30 s (the synthesized netlist against the RTL with the CRC trees checked alone, then the routed netlist against the synthesized one), against a budget of 7,200 s | `make pnr` |
+| Setup WNS and TNS at WC, BC | 0 ps or more | +62.4 ps and 0 ps at WC, +174.2 ps and 0 ps at BC | `make pnr` |
+| Hold WNS at WC, BC | 0 ps or more | +47.5 ps at WC, +24.1 ps at BC | `make pnr` |
+| Routing | every net routed, no router DRC violation | 115,141 nets routed, none open, 0 violations | `make pnr` |
+| Die, cell and macro area | none | die 320 x 320 um (102,400 um2), cells 12,093 um2 (19.9 % of the core beside the macros), 49 macros 38,885 um2 | `make pnr` |
+| Routed netlist against the RTL, macros compared at their pins | equivalent | equivalent in 65 s (the synthesized netlist against the RTL with the CRC trees checked alone, then the routed netlist against the synthesized one), against a budget of 7,200 s | `make pnr` |
 | Gate-level pair test of the synthesized netlist, both layers, from unknown flops (`test_rpl_perf` `corrupt_recovery`, seed 1) | passes | passed: 382 payloads in 4,331 ns (about 1,080 cycles), each corrupt and dropped flit delivered after 40 cycles | `make pnr-rpl-gate` |
 | Control outputs after reset from unknown flops | all known | all known for 64 cycles after reset, synthesized and routed netlist | `make pnr-rpl-xstart` |
 
@@ -395,8 +409,9 @@ layout, so the reported slack can differ from the synthesis tool's own
 layout estimate (+33 ps on this run). See `tools/` for the tool and its
 settings.
 
-The layout figures come from `make -j2 pnr` on the release RTL: 334 s for
-the layout and 30 s for the equivalence check, four threads each.
+The layout figures come from `make pnr-rpl` on the release 1.1 RTL with
+the hold split at the LPM boundary: 618 s for the layout and 65 s for the
+equivalence checks, four threads each.
 
 ### Layout
 
@@ -451,18 +466,21 @@ gives the reason for each value.
 | `s_tx_valid`, `s_tx_data` | 1,425 ps | 30 ps | raised by Olivares-MTL only with our `s_tx_ready` |
 | `m_rx_ready` | 1,250 ps | 30 ps | formed by Olivares-MTL from its consumers' readies in the same cycle |
 | APB inputs, `rst_n` | 625 ps | 30 ps | not specified, so a fifth of the period as in synthesis |
-| `m_flit_valid`, `m_flit_data`, `s_flit_ready`, `ll_retrain_req` | 2,500 ps | −20 ps | due at the LPM by 625 ps, from our registers |
-| `ll_quiesce_ack` | 1,425 ps | −20 ps | combinational from `s_tx_valid`, due at the LPM by 1,700 ps |
+| `m_flit_valid`, `m_flit_data`, `s_flit_ready`, `ll_retrain_req` | 2,500 ps | −30 ps | due at the LPM by 625 ps, from our registers, held 30 ps by the hold split |
+| `ll_quiesce_ack` | 1,425 ps | −30 ps | combinational from `s_tx_valid`, due at the LPM by 1,700 ps, held 30 ps by the hold split |
 | `s_tx_ready` | 1,775 ps | −20 ps | combinational from `m_flit_ready` and `s_tx_vc`, due at Olivares-MTL by 1,350 ps |
 | `tx_credit`, `tx_credit_two`, `m_rx_valid`, `m_rx_vc`, `m_rx_data`, `tl_up`, `tl_flushed` | 2,500 ps | −20 ps | due at Olivares-MTL by 625 ps, from our registers and the receive RAM |
 | APB outputs, `irq` | 625 ps | −20 ps | not specified, so a fifth of the period |
 
 An output delay of 2,500 ps means that the output must reach the pin
 625 ps after the clock. The minimum delays stand for a launching flop at
-the pin (34 ps of clock-to-Q at BC) and a capturing flop with 20 ps of
-hold. In the release run the worst setup path at WC runs from
-`m_flit_ready` to `s_tx_ready` (+105.1 ps), which the two splits leave
-300 ps from pin to pin. With 150 ps the same path missed by 54.5 ps in one
+the pin (32 ps of clock-to-Q at BC, taken as 30 ps) and a capturing flop
+with 20 ps of hold, and at the LPM boundary for the hold split of the
+interface specification, section Integration, under which every signal
+keeps its value until 30 ps after the clock. In the release run the worst
+setup path at WC runs from `m_flit_ready` to `s_tx_ready` (+62.4 ps),
+which the two splits leave 300 ps from pin to pin, and the worst hold path
+at BC from the transmit flit register to `m_flit_data` (+24.1 ps). With 150 ps the same path missed by 54.5 ps in one
 layout run and met by 7.4 ps in another, as the two pins landed nearer or
 farther apart, and with 125 ps `s_tx_valid` to `ll_quiesce_ack` missed by
 53.4 ps, so both pin-to-pin paths now have room for their wire.
