@@ -200,7 +200,12 @@ def main():
 
     bad = failed + len(missing) + len(unlisted)
     passed = len(found) - failed - known
-    print("formal: %d proofs, %d passed, %d known failures, %d not passed" % (len(expected), passed, known, bad))
+    # name the proofs that did not pass in the last line, which a short log keeps
+    losers = ["%s (%s)" % (job["name"], results[job["name"]][0]) for job in found
+              if results[job["name"]][0] != "PASS" and not (results[job["name"]][0] == "FAIL" and job["name"] in KNOWN)]
+    losers += ["%s (missing)" % name for name in missing] + ["%s (unlisted)" % name for name in unlisted]
+    print("formal: %d proofs, %d passed, %d known failures, %d not passed%s"
+          % (len(expected), passed, known, bad, ": " + ", ".join(losers) if losers else ""))
     return 1 if bad else 0
 
 
