@@ -236,10 +236,17 @@ gives it delay 0 and one lane locks only for the last FTS of the run, that
 FTS arrives in cycle *c*, ``rx_exit_done`` pulses in *c* + 1, and the first
 flit's slot in *c* + 1 is delivered.
 
-A lane whose FTS arrived in the exit cycle, or in the cycle before, may
-show a word from before it locked in the next one or two slots. Those slots
-are marked empty. They can only hold FTS blocks, because every lane has
-delivered an FTS of the same run.
+Up to two slots after the exit are marked empty. There are two when an
+active lane at a new delay of 2 delivered its FTS in the exit cycle, and one
+when such a lane is at delay 1, or a lane at delay 2 delivered its FTS in the
+cycle before. Only the first of these slots can show a word from before a
+lane locked, and the peer sent FTS blocks in all of them, because every lane
+has delivered an FTS of the same run. The decode still checks lock and
+electrical idle on every active lane in these slots, because a lane that
+drops lock there can relock at another latency before the first flit. The
+one exception is a lane at delay 2 whose first ready FTS arrived in the exit
+cycle, in the first slot, where its word may predate its lock
+(``exit_unlocked``).
 
 The delay of 2 while the exit is pending keeps the loss count off flits that
 the exit delivers. Since the lanes are at most 2 cycles apart, an exit that

@@ -78,6 +78,8 @@ module olv_lpm_rx #(
   wire [                 2:0] alignment;
   wire [     2*NUM_LANES-1:0] lane_delay;
   wire                        slot_empty;
+  wire                        exit_empty;
+  wire [       NUM_LANES-1:0] exit_unlocked;
   wire                        train_apply;
   wire                        exit_wait;
   wire                        follow_start;
@@ -172,6 +174,8 @@ module olv_lpm_rx #(
       .lane_delay       (lane_delay),
       .rx_width         (rx_width),
       .slot_empty       (slot_empty),
+      .exit_empty       (exit_empty),
+      .exit_unlocked    (exit_unlocked),
       .train_apply      (train_apply),
       .exit_wait        (exit_wait),
       .follow_start     (follow_start),
@@ -194,6 +198,8 @@ module olv_lpm_rx #(
       .rx_count      (rx_count),
       .alignment     (alignment),
       .slot_empty    (slot_empty),
+      .exit_empty    (exit_empty),
+      .exit_unlocked (exit_unlocked),
       .exit_wait     (exit_wait),
       .exit_done     (rx_exit_done),
       .follow_start  (follow_start),

@@ -25,6 +25,8 @@ module olv_lpm_rx_decode (
     input  wire [                          2:0] rx_count,
     input  wire [                          2:0] alignment,
     input  wire                                 slot_empty,
+    input  wire                                 exit_empty,
+    input  wire [           `OLV_NUM_LANES-1:0] exit_unlocked,
     input  wire                                 exit_wait,
     input  wire                                 exit_done,
     input  wire                                 follow_start,
@@ -149,6 +151,9 @@ module olv_lpm_rx_decode (
   wire                       slot_data_ok;
   wire                       ctrl_slot;
   wire                       slot_abort;
+  wire                       skip_checked;
+  wire [      NUM_LANES-1:0] skip_bad;
+  wire                       skip_abort;
   wire                       vote_abort;
 
   // loss counting
@@ -238,9 +243,16 @@ module olv_lpm_rx_decode (
       (((lane_bad == 8'h00) & (all_ctrl | no_ctrl)) | ctrl_majority);
   assign inside_flit = slot_good & slot_is_ctrl & flit_partial;
 
+  // The slots that an L0s exit skips hold the end of the FTS run, and a lane
+  // that loses lock there may come back at another latency, so its status is
+  // checked. A lane whose first skipped word may predate its lock is not.
+  assign skip_checked = slot_empty & exit_empty & ~disabled & ~halted & (active_mask != 8'h00);
+  assign skip_bad = active_mask & ~exit_unlocked & ~lane_good;
+  assign skip_abort = skip_checked & (skip_bad != 8'h00);
+
   // an unusable slot halts even with checks off, because it may have held the
   // marker or a chunk, and skipping it would misassemble the next flits
-  assign slot_abort = (slot_considered & ~slot_good) | inside_flit;
+  assign slot_abort = (slot_considered & ~slot_good) | inside_flit | skip_abort;
 
   assign slot_data_ok = slot_good & no_ctrl;
   assign data_slot = slot_data_ok & ~vote_abort;
@@ -376,6 +388,8 @@ module olv_lpm_rx_decode (
       lane_tainted <= {NUM_LANES{1'b0}};
     end else if ((slot_live & fault_mode & ~exit_wait) | (slot_considered & vote_tolerant)) begin
       lane_tainted <= lane_tainted | (active_mask & ~lane_good);
+    end else if (skip_abort) begin
+      lane_tainted <= lane_tainted | skip_bad;
     end
   end
 

@@ -32,6 +32,8 @@ module olv_lpm_rx_deskew #(
     output reg  [2*`OLV_NUM_LANES-1:0] lane_delay,
     output reg  [                 1:0] rx_width,
     output wire                        slot_empty,
+    output reg                         exit_empty,
+    output reg  [  `OLV_NUM_LANES-1:0] exit_unlocked,
     output wire                        train_apply,
     output reg                         exit_wait,
     output wire                        follow_start,
@@ -132,6 +134,7 @@ module olv_lpm_rx_deskew #(
   wire [            1:0] marker_step;
 
   reg  [            1:0] empty_count;
+  reg  [  NUM_LANES-1:0] exit_unlocked_next;
 
   assign disabled    = (link_state == `OLV_LINK_DISABLED);
   assign active_mask = width_mask(rx_width);
@@ -182,8 +185,8 @@ module olv_lpm_rx_deskew #(
   // while it stays locked, so the held one is used. Any other lane can only
   // get ready with the FTS arriving now, and takes that word's offset. The
   // FTS check, which follows the CRC, then only decides whether the exit
-  // applies, which keeps the path from the PHY word short. Lanes that do not
-  // fit are parked at delay 0.
+  // applies and how many slots it skips, which keeps the path from the PHY
+  // word short. Lanes that do not fit are parked at delay 0.
   always @(*) begin : exit_lanes
     integer       step;
     integer       lane;
@@ -214,9 +217,10 @@ module olv_lpm_rx_deskew #(
        exit_lane_delay[4*NUM_LANES+:2*NUM_LANES]);
 
   // Empty slots after the exit. A lane shows the FTS it delivers now after its
-  // new delay, and one it delivered in the previous cycle a slot earlier. The
-  // slots before those may hold a word from before the lane locked, and all
-  // of them belong to the FTS run, so they are skipped.
+  // new delay, and one it delivered in the previous cycle a slot earlier, and
+  // every slot up to those is skipped. Only the first slot can hold a word
+  // from before a lane locked, from a lane at delay 2 whose first ready FTS
+  // arrives now. The decode checks every other lane of the skipped slots.
   always @(*) begin : exit_skips
     integer lane;
     reg [1:0] delay;
@@ -232,11 +236,19 @@ module olv_lpm_rx_deskew #(
 
   assign exit_skip = (exit_skip2 != 8'h00) ? 2'd2 : ((exit_skip1 != 8'h00) ? 2'd1 : 2'd0);
 
+  always @(*) begin : exit_unlocked_lanes
+    integer lane;
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
+      exit_unlocked_next[lane] = active_mask[lane] & ~lane_fresh[lane] &
+          (exit_delays[2*lane+:2] == 2'd2);
+    end
+  end
+
   // marker takes the pending alignment
   assign marker_align = pending_valid ? pending_align : alignment;
-  assign marker_step = marker_align[1:0] - alignment[1:0];
+  assign marker_step  = marker_align[1:0] - alignment[1:0];
 
-  assign slot_empty = (empty_count != 2'd0);
+  assign slot_empty   = (empty_count != 2'd0);
 
   // receive counter
   always @(posedge clk) begin
@@ -281,6 +293,21 @@ module olv_lpm_rx_deskew #(
       end
       if (empty_count != 2'd0) begin
         empty_count <= empty_count - 2'd1;
+      end
+    end
+  end
+
+  // skipped slots of an exit
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      exit_empty    <= 1'b0;
+      exit_unlocked <= {NUM_LANES{1'b0}};
+    end else begin
+      exit_unlocked <= {NUM_LANES{exit_apply & ~marker_hit}} & exit_unlocked_next;
+      if (disabled | train_apply | marker_hit) begin
+        exit_empty <= 1'b0;
+      end else if (exit_apply) begin
+        exit_empty <= 1'b1;
       end
     end
   end

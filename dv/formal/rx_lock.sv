@@ -18,6 +18,8 @@ module rx_lock_decode (
     input wire [                          2:0] rx_count,
     input wire [                          2:0] alignment,
     input wire                                 slot_empty,
+    input wire                                 exit_empty,
+    input wire [           `OLV_NUM_LANES-1:0] exit_unlocked,
     input wire                                 exit_wait,
     input wire                                 exit_done,
     input wire                                 follow_start,
@@ -61,6 +63,8 @@ module rx_lock_decode (
       .rx_count      (rx_count),
       .alignment     (alignment),
       .slot_empty    (slot_empty),
+      .exit_empty    (exit_empty),
+      .exit_unlocked (exit_unlocked),
       .exit_wait     (exit_wait),
       .exit_done     (exit_done),
       .follow_start  (follow_start),
@@ -105,14 +109,14 @@ module rx_lock_decode (
   // usable lanes of the last control slot, whose messages the vote takes a
   // cycle later
   reg [NUM_LANES-1:0] vote_lanes = 8'h00;
-  always @(posedge clk)
-    if (dut.ctrl_slot) vote_lanes <= slot_lock & ~slot_eidle & active;
+  always @(posedge clk) if (dut.ctrl_slot) vote_lanes <= slot_lock & ~slot_eidle & active;
 
   always @(*) begin
     if (started && rst_n) begin
       // a data slot, which the assembly writes, needs every active lane
       // locked and out of electrical idle
-      if (data_slot) assert (active != 8'h00 && (slot_lock & active) == active &&
+      if (data_slot)
+        assert (active != 8'h00 && (slot_lock & active) == active &&
           (slot_eidle & active) == 8'h00);
 
       // the vote counts only lanes that were usable in their control slot
@@ -191,7 +195,7 @@ module rx_lock_lane #(
   wire sample = !clk;
 
   // reset in the first cycle
-  reg started = 1'b0;
+  reg  started = 1'b0;
   always @(posedge clk) started <= 1'b1;
   always @(*) if (!started && sample) assume (!rst_n);
 
@@ -204,10 +208,10 @@ module rx_lock_lane #(
 
   // the last two PHY words with their status, since reset
   reg [LANE_W-1:0] data_1, data_2;
-  reg              ctrl_1, ctrl_2;
-  reg              lock_1 = 1'b0, lock_2 = 1'b0;
-  reg              eidle_1 = 1'b0, eidle_2 = 1'b0;
-  reg              age_1 = 1'b0, age_2 = 1'b0;
+  reg ctrl_1, ctrl_2;
+  reg lock_1 = 1'b0, lock_2 = 1'b0;
+  reg eidle_1 = 1'b0, eidle_2 = 1'b0;
+  reg age_1 = 1'b0, age_2 = 1'b0;
 
   always @(posedge clk) begin
     data_1  <= phy_data;
@@ -228,11 +232,14 @@ module rx_lock_lane #(
     if (started && rst_n && sample) begin
       // the slot word, its block type, lock and idle are those of one PHY
       // cycle, picked by the delay
-      if (delay == 2'd1 && age_1) assert (word == data_1 && slot_ctrl == ctrl_1 &&
+      if (delay == 2'd1 && age_1)
+        assert (word == data_1 && slot_ctrl == ctrl_1 &&
           slot_lock == lock_1 && slot_eidle == eidle_1);
-      if (delay == 2'd2 && age_2) assert (word == data_2 && slot_ctrl == ctrl_2 &&
+      if (delay == 2'd2 && age_2)
+        assert (word == data_2 && slot_ctrl == ctrl_2 &&
           slot_lock == lock_2 && slot_eidle == eidle_2);
-      if (delay == 2'd0 || delay == 2'd3) assert (word == phy_data && slot_ctrl == phy_ctrl &&
+      if (delay == 2'd0 || delay == 2'd3)
+        assert (word == phy_data && slot_ctrl == phy_ctrl &&
           slot_lock == phy_lock && slot_eidle == phy_eidle);
     end
   end
