@@ -380,6 +380,14 @@ Tests
        locked lane, every other flit must be delivered or lost in the
        fault window, and both ends must be back in L0 with
        ``CNT_RETRAIN`` one higher.
+   * - ``test_l0s_exit_fault``
+     - ``lock_lost_in_skipped_slots``
+     - Every lane of B trained at the late end of the window. In the exit
+       the last active lane locks only for the last FTS, at the early end,
+       so the exit skips two slots, and lane 0 is unlocked in exactly those
+       two cycles and relocks at its old latency or one cycle earlier, at
+       each width. B must train within 6 cycles of the FTS, present no flit
+       with a shifted chunk and come back with ``CNT_RETRAIN`` one higher.
    * - ``test_l0s_exit_bound``
      - ``receive_timer_bound``
      - The exit of ``lane_locks_after_fts_run``, with ``ll_link_up`` at B
