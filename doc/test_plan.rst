@@ -743,7 +743,16 @@ its write, training results only in TRAINING) are not checked that way.
        1 or 2, ``FTS_COUNT`` 0 and the idle and exit timers at 1, because
        with the full ranges its PDR run took from 5 to over 10 minutes.
        At these sizes it can't tell ``L1_HS_TIMEOUT`` + 16 from the
-       specification's 2 × ``L1_HS_TIMEOUT`` + 16.
+       specification's 2 × ``L1_HS_TIMEOUT`` + 16. The committed task also
+       proves helper invariants. After the commit point the count is at
+       most the L1 handshake timer until our EIDLE is granted, and at most
+       the timer plus ``L1_HS_TIMEOUT`` + 4 on the way down to P1 and in
+       L1. The timer stays within ``L1_HS_TIMEOUT`` in the wait for the
+       peer's EIDLE and on the way down, and within ``L1_HS_TIMEOUT`` + 3
+       while our EIDLE waits for its grant. A late cause stays pending
+       until L1, no flit is in progress, and the activity timers stay at
+       zero. Without these PDR has to find the relations itself, which
+       took several minutes.
 
 The proofs have found two faults so far, both since fixed in the design.
 A ``CMD.WAKE`` written in the cycle that the L1REQ was granted, or that a

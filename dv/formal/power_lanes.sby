@@ -28,6 +28,14 @@ committed: read_verilog -formal -DCHECK_COMMITTED -I. olv_lpm_defs.vh power_lane
 cover: read_verilog -formal -I. olv_lpm_defs.vh power_lanes.v
 read_verilog -formal -I. olv_lpm_crc8.v olv_lpm_tx.v olv_lpm_width.v olv_lpm_activity.v olv_lpm_power_l1.v olv_lpm_power.v
 prep -top power_lanes
+committed: flatten
+committed: connect -set l1_state dut.u_l1.state_reg
+committed: connect -set l1_timer dut.u_l1.timer_reg
+committed: connect -set retrain_kept dut.retrain_kept_reg
+committed: connect -set wake_pending dut.u_l1.wake_pending_reg
+committed: connect -set tx_timer u_activity.tx_count_reg
+committed: connect -set rx_timer u_activity.rx_count_reg
+committed: connect -set idle_timer u_activity.l1_count_reg
 async2sync
 
 [files]

@@ -540,6 +540,55 @@ module power_lanes #(
 
 `ifdef CHECK_COMMITTED
 
+  // Registers of the power controller and the timer bank. The script of the
+  // committed task drives these wires from them, because the Verilog front
+  // end takes no hierarchical names, and it stops on a name that is missing.
+  // The state codes are those of the L1 unit after its commit point.
+  localparam [3:0] L1_ANSWER_WAIT = 4'd7;
+  localparam [3:0] L1_SEND_EIDLE = 4'd8;
+  localparam [3:0] L1_DOWN = 4'd9;
+
+  wire [ 3:0] l1_state;
+  wire [15:0] l1_timer;
+  wire        retrain_kept;
+  wire        wake_pending;
+  wire [11:0] tx_timer;
+  wire [11:0] rx_timer;
+  wire [18:0] idle_timer;
+
+  wire l1_answer_wait = (l1_state == L1_ANSWER_WAIT);
+  wire l1_send_eidle = (l1_state == L1_SEND_EIDLE);
+  wire l1_down = (l1_state == L1_DOWN);
+  wire l1_committed = l1_answer_wait || l1_send_eidle || l1_down;
+
+  // Helper invariants, proved along with the bound. They tie the count to the
+  // handshake timer at each step after the commit point, a relation that PDR
+  // otherwise has to find for itself.
+  always @(*) begin
+    if (started && rst_n) begin
+      // timers with a limit of 1 stay at zero
+      assert (tx_timer == 12'd0);
+      assert (rx_timer == 12'd0);
+      assert (idle_timer == 19'd0);
+
+      // handshake waits and transmit path after the commit point
+      if (l1_answer_wait || l1_down) assert (l1_timer <= cfg_l1_hs_timeout);
+      if (l1_committed) assert (!tx_flit_busy);
+
+      // a late cause ends the entry at once, or is kept until L1
+      if (late_run) assert (!in_down);
+      if (late_run && in_entry && !l1_committed) assert (late_count <= 6'd2);
+      if (late_run && ((in_entry && l1_committed) || in_l1))
+        assert (retrain_kept || wake_pending || last_waiting);
+
+      // count against the handshake timer
+      if (late_run && in_entry && (l1_answer_wait || l1_send_eidle)) assert (late_count <= l1_timer);
+      if (l1_send_eidle) assert (l1_timer <= cfg_l1_hs_timeout + 16'd3);
+      if (late_run && ((in_entry && l1_down) || in_l1))
+        assert (late_count <= l1_timer + cfg_l1_hs_timeout + 16'd4);
+    end
+  end
+
   // wake or retraining request after the commit point: training (or L0)
   // within L1_HS_TIMEOUT + 16
   always @(*) if (started && rst_n && late_run) assert (late_count <= cfg_l1_hs_timeout + 16'd16);
