@@ -97,10 +97,14 @@ async def check_id(bench):
             raise CheckError("port %s CAP 0x%08x, expected 0x%08x" % (port.name, cap, expected))
 
 
-async def bring_up(bench, model, l0s=False, l1=False, tie_breaks=(0, 1)):
-    """Program both ports, enable them and wait for the trained state."""
-    for port, tie in zip(bench.ports, tie_breaks):
-        await bench.program(port, l0s=l0s, l1=l1, tie_break=tie)
+async def bring_up(bench, model, l0s=False, l1=False, tie_breaks=(0, 1), hold=200):
+    """Program both ports, enable them and wait for the trained state.
+
+    l0s is either one setting for both ports or a pair for A and B.
+    """
+    l0s_settings = l0s if isinstance(l0s, tuple) else (l0s, l0s)
+    for port, port_l0s, tie in zip(bench.ports, l0s_settings, tie_breaks):
+        await bench.program(port, l0s=port_l0s, l1=l1, tie_break=tie)
     start = None
     for port in bench.ports:
         await bench.enable(port)
@@ -109,7 +113,7 @@ async def bring_up(bench, model, l0s=False, l1=False, tie_breaks=(0, 1)):
             start = bench.cycle
     model.train()
     took = await wait_trained(bench, model, start)
-    await settle_and_compare(bench, model, negotiation_bound(bench), FULL)
+    await settle_and_compare(bench, model, negotiation_bound(bench), FULL, hold=hold)
     return took
 
 
@@ -367,17 +371,7 @@ class ExitWatch:
 
 async def bring_up_follower(bench, model, width=WIDTH_X8):
     """Port A with L0S_EN set and port B without it, trained, with A's transmit width at width."""
-    await bench.program(bench.a, l0s=True, tie_break=0)
-    await bench.program(bench.b, l0s=False, tie_break=1)
-    start = None
-    for port in bench.ports:
-        await bench.enable(port)
-        model.enable(port.name)
-        if start is None:
-            start = bench.cycle
-    model.train()
-    await wait_trained(bench, model, start)
-    await settle_and_compare(bench, model, negotiation_bound(bench), FULL, hold=0)
+    await bring_up(bench, model, l0s=(True, False), hold=0)
     if width != WIDTH_X8:
         await set_transmit_width(bench, model, width)
 
