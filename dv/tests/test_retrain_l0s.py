@@ -2,7 +2,6 @@
 
 import cocotb
 
-from olv_bench import BenchTimeouts
 from olv_const import (
     BT_FTS,
     CMD_RETRAIN,
@@ -21,10 +20,12 @@ from olv_flows import (
     FULL,
     bring_up,
     entry_bound,
+    exit_timeouts,
     in_l0s,
     l0s_possible,
     make_pair,
     negotiation_bound,
+    set_transmit_width,
     settle_and_compare,
     training_bound,
 )
@@ -33,13 +34,6 @@ from olv_link import CheckError
 FLITS = 4
 # ll_retrain_req is held high this long
 PULSE = 3
-
-
-def exit_timeouts():
-    timeouts = BenchTimeouts()
-    timeouts.fts_count = 12
-    timeouts.exit_timeout = 80
-    return timeouts
 
 
 class ExitWatch:
@@ -101,7 +95,7 @@ class ExitWatch:
 
 
 async def prepare(dut, width, variant, b_l0s):
-    bench, model = await make_pair(dut, timeouts=exit_timeouts(), variant=variant)
+    bench, model = await make_pair(dut, timeouts=exit_timeouts(12), variant=variant)
     # lock is reported 3 cycles after phy_rx_eidle falls
     bench.phy_config.relock_time = (4, 4)
     if not l0s_possible(bench, bench.a) or (b_l0s and not l0s_possible(bench, bench.b)):
@@ -112,9 +106,7 @@ async def prepare(dut, width, variant, b_l0s):
     if b_l0s:
         await bench.set_ctrl(b, b.ctrl | CTRL_L0S_EN)
     if width != WIDTH_X8:
-        await bench.set_target(a, width)
-        model.width_change("A", width)
-        await settle_and_compare(bench, model, negotiation_bound(bench), FULL, hold=0)
+        await set_transmit_width(bench, model, width)
     for port in bench.ports:
         port.source.set_rate(0.0)
     return bench, model
