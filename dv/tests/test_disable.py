@@ -24,6 +24,7 @@ from olv_flows import (
     l0s_possible,
     make_pair,
     negotiation_bound,
+    set_transmit_width,
     settle_and_compare,
     training_bound,
 )
@@ -269,12 +270,6 @@ def open_episode(bench):
         each.scoreboard.drops_allowed = True
 
 
-async def set_width(bench, model, port, width):
-    await bench.set_target(port, width)
-    model.width_change(port.name, width)
-    await settle_and_compare(bench, model, negotiation_bound(bench), FULL, hold=0)
-
-
 async def finish(bench, failures):
     """Drain and the closing checks, then every failure the cases kept."""
     try:
@@ -305,7 +300,7 @@ async def enable_cleared_in_flit(dut, width):
     cases = [(width, slot) for slot in range(NUM_LANES // LANES_OF_WIDTH[width])] + [(WIDTH_X8, 0)]
     for case_width, slot in cases:
         if model.ports["A"].tx_width != case_width:
-            await set_width(bench, model, a, case_width)
+            await set_transmit_width(bench, model, case_width)
         lanes = LANES_OF_WIDTH[case_width]
         slots = NUM_LANES // lanes
         label = "%s slot %d" % (WIDTH_NAME[case_width], slot)
@@ -368,15 +363,15 @@ async def enable_cleared_at_width_change(dut):
 
     a.rx_watchers.append(watch_rx)
     bench.hooks.append(watch_marker)
-    await set_width(bench, model, a, WIDTH_X4)
+    await set_transmit_width(bench, model, WIDTH_X4)
     seen.clear()
-    await set_width(bench, model, a, WIDTH_X2)
+    await set_transmit_width(bench, model, WIDTH_X2)
     delay = seen["marker"] - seen["wack"]
     bench.log.info("MARKER %d cycles after the WACK reached port A", delay)
 
     for offset in (-1, 0, 1, 2):
         for attempt in range(4):
-            await set_width(bench, model, a, WIDTH_X4)
+            await set_transmit_width(bench, model, WIDTH_X4)
             await bench.cycles(bench.rng.randint(20, 60))
             seen.clear()
             clear = EnableClear(bench, a, partial, "MARKER %+d" % offset)
@@ -415,7 +410,7 @@ async def enable_cleared_in_l0s_exit(dut):
     partial = PartialFlit(a.scoreboard)
     await bring_up(bench, model, l0s=True)
     b.source.set_rate(0.0)
-    await set_width(bench, model, a, WIDTH_X4)
+    await set_transmit_width(bench, model, WIDTH_X4)
     fts = bench.timeouts.fts_count
     failures = []
 
