@@ -265,6 +265,17 @@ async def disable_and_return(bench, model, clear, target, wait_peer=True):
     return clear.failures
 
 
+async def bring_up_with_traffic(bench, model):
+    """Both ports in L0 with A's drops counted exactly, A sending at full rate and B at half."""
+    a = bench.a
+    bench.exact_drop_reports(a)
+    partial = PartialFlit(a.scoreboard)
+    await bring_up(bench, model)
+    a.source.set_rate(1.0)
+    bench.b.source.set_rate(0.5)
+    return partial
+
+
 def open_episode(bench):
     for each in bench.ports:
         each.scoreboard.drops_allowed = True
@@ -289,12 +300,8 @@ async def enable_cleared_in_flit(dut, width):
     bench, model = await make_pair(dut, variant=width)
     if width == WIDTH_X2 and not all(build.has_x2 for build in bench.builds):
         raise CheckError("the x2 cases need x2 at both ends")
-    a, b = bench.a, bench.b
-    bench.exact_drop_reports(a)
-    partial = PartialFlit(a.scoreboard)
-    await bring_up(bench, model)
-    a.source.set_rate(1.0)
-    b.source.set_rate(0.5)
+    a = bench.a
+    partial = await bring_up_with_traffic(bench, model)
     failures = []
 
     cases = [(width, slot) for slot in range(NUM_LANES // LANES_OF_WIDTH[width])] + [(WIDTH_X8, 0)]
@@ -338,12 +345,8 @@ async def enable_cleared_at_width_change(dut):
     bench, model = await make_pair(dut, variant=20)
     if not all(build.has_x2 for build in bench.builds):
         raise CheckError("the downshift to x2 needs x2 at both ends")
-    a, b = bench.a, bench.b
-    bench.exact_drop_reports(a)
-    partial = PartialFlit(a.scoreboard)
-    await bring_up(bench, model)
-    a.source.set_rate(1.0)
-    b.source.set_rate(0.5)
+    a = bench.a
+    partial = await bring_up_with_traffic(bench, model)
     failures = []
     seen = {}
 
