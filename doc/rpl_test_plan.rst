@@ -443,11 +443,11 @@ Every proof has a cover task beside it (a switch, a wrap of a region, a
 one-slot region, a long wait, a replayed flit taken with the window full, a
 NAK merged into a run, the replay timer, a return of two slots from a moved
 head, a credit error, the last credit of a VC used and so on). With three
-proofs at a time (``make formal JOBS=3``) the whole target took 305 seconds
-on a machine busy with other work (load average above 10 on 8 cores). The
-longest jobs were the Olivares-LPM's committed-bound proof (261 s) and the
-receive bound proof at ``NUM_VC`` 4 (196 s). The other receive buffer jobs
-took from 1 to 49 seconds each.
+proofs at a time (``make formal JOBS=3``) the whole target, both blocks'
+proofs, took 196 seconds on a machine with other work running (load
+average 3 to 6 on 8 cores). The longest jobs were the bounded ``rpl_seq``
+proof (111 s) and the receive bound proof at ``NUM_VC`` 4 (105 s). The
+other receive buffer jobs took from 1 to 36 seconds each.
 
 The receive bound proof states, as lemmas, the two facts that the bound
 rests on (section olv_rpl_rxbuf of the Olivares-RPL design description).
