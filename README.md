@@ -109,9 +109,9 @@ make target named beside it.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
-| Default build, ASAP7 | under 30,000 cells | 27,039 cells, 8,986 flops | `make synth` |
-| Control units (regs, activity, power, width, retrain) | under 6,000 cells and 900 flops | 4,169 cells, 748 flops | `make synth` |
-| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +446 ps | `make synth` |
+| Default build, ASAP7 | under 30,000 cells | 27,131 cells, 8,995 flops | `make synth` |
+| Control units (regs, activity, power, width, retrain) | under 6,000 cells and 900 flops | 4,185 cells, 748 flops | `make synth` |
+| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +404 ps | `make synth` |
 | Downshift, `s_tx_ready` low beyond the flit in progress | 8 cycles | 2 cycles | `make test` |
 | Upshift, WACK at the receive lanes to the first new-width word | 16 cycles | 8 cycles | `make test` |
 | L0s exit, flit presented to its first word on the lanes | P0s exit latency + FTS count + 8 (36 and 37 cycles in the two runs) | 30 and 31 cycles | `make test` |
@@ -121,10 +121,10 @@ make target named beside it.
 | Cover points (checker `cover property` and testbench) | every one hit | 25 of 25 checker points and 13 of 13 testbench points hit, nothing excluded | `make coverage` |
 | Formal proofs | every one passes | 15 of 15 jobs pass: 9 unbounded proofs (PDR or k-induction) and 6 cover tasks | `make formal` |
 | Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 27 killed, 3 proved equivalent (m17, m22, m30), none waived; row m24 left the count because its line was rewritten, and m31 was drawn in its place | `make mutants` |
-| Setup WNS and TNS at WC, BC | 0 ps or more | +129.6 ps and 0 ps at WC, +271.8 ps and 0 ps at BC | `make pnr` |
-| Hold WNS at WC, BC | 0 ps or more | +13.1 ps at WC, +13.7 ps at BC | `make pnr` |
-| Routing | every net routed, no router DRC violation | 52,045 nets routed, none open, 0 violations | `make pnr` |
-| Die and cell area | none | die 270 x 270 um (72,900 um2), cells 6,329 um2 (9.0 % of the core) | `make pnr` |
+| Setup WNS and TNS at WC, BC | 0 ps or more | +103.8 ps and 0 ps at WC, +261.2 ps and 0 ps at BC | `make pnr` |
+| Hold WNS at WC, BC | 0 ps or more | +18.8 ps at WC, +10.8 ps at BC | `make pnr` |
+| Routing | every net routed, no router DRC violation | 50,531 nets routed, none open, 0 violations | `make pnr` |
+| Die and cell area | none | die 270 x 270 um (72,900 um2), cells 6,199 um2 (8.8 % of the core) | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Gate-level pair test of the synthesized netlist | passes | passed | `make pnr` |
 | Every output of both ports, RTL against the synthesized netlist (`l0s_across_width_changes`, seed 3, full width) | equal in every cycle | equal in all 2,222 cycles, `m_rx_data` from the first flit | `make pnr` |
@@ -135,13 +135,13 @@ Synthesis per unit (`make synth`, ASAP7 RVT, slow corner):
 | Unit | Cells | Flops |
 |---|---|---|
 | Top (wiring and input buffers) | 1,149 | 0 |
-| Register file and counters (`olv_lpm_regs`) | 2,068 | 435 |
-| Activity monitor (`olv_lpm_activity`) | 321 | 47 |
-| Power-state controller (`olv_lpm_power`) | 815 | 118 |
-| Width negotiation (`olv_lpm_width`) | 579 | 85 |
+| Register file and counters (`olv_lpm_regs`) | 2,077 | 435 |
+| Activity monitor (`olv_lpm_activity`) | 319 | 47 |
+| Power-state controller (`olv_lpm_power`) | 822 | 118 |
+| Width negotiation (`olv_lpm_width`) | 581 | 85 |
 | Retraining (`olv_lpm_retrain`) | 386 | 63 |
-| Transmit path (`olv_lpm_tx`) | 1,886 | 13 |
-| Receive path (`olv_lpm_rx`) | 19,835 | 8,225 |
+| Transmit path (`olv_lpm_tx`) | 1,890 | 13 |
+| Receive path (`olv_lpm_rx`) | 19,907 | 8,234 |
 
 The latency figures are the worst case over the runs of `test_width` and
 `test_l0s` at `LANE_W` 320, as defined in the interface specification,
@@ -190,8 +190,9 @@ until 30 ps after it, the hold split of the same section. The other outputs
 give a capturing flop 20 ps of hold. The hold repair after global routing
 aims 20 ps above zero, because the routed wires move hold paths by a few ps.
 The worst setup path at WC runs from `phy_tx_pstate` to `s_tx_ready`
-(+129.6 ps), which the split leaves 1,050 ps for, and the worst hold path
-from `phy_rx_data` straight into a deskew entry (+13.1 ps at WC).
+(+103.8 ps), which the split leaves 1,050 ps for. The worst hold path is at
+BC, from a receive flit register to `m_rx_data`, which must hold for the
+layer's 30 ps (+10.8 ps).
 
 ### Known issues
 
