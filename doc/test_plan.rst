@@ -500,6 +500,44 @@ Tests
        point must put a flit on the lanes while B still followed. With a lane
        of B also losing lock under the second flit, the first must be
        delivered and the rest dropped and reported exactly.
+   * - ``test_soak``
+     - ``random_state_changes``
+     - Sixty episodes (twenty at ``LANE_W`` 320) of random traffic and
+       short receive holds at both ports, each with one or two events at
+       random cycles: a retraining request by either means at either end,
+       an active lane losing lock for 1 to 12 cycles, ``ENABLE`` cleared
+       and set again, a ``TARGET_WIDTH`` write, a longer receive hold, or
+       new timer values within the specification's relations, written
+       while neither transmitter is in L0s. Four in ten episodes place
+       their event around an L0s exit of one port, and some take the pair
+       through L1 and wake it by a flit, ``CMD.WAKE`` or a retraining
+       request. Every exit relocks each lane of the follower at a random
+       latency of the window, within ``FTS_COUNT`` − 3 cycles. Every flit
+       must be delivered once and in order or be lost to a fault or a hold,
+       with every drop report matching a flit of which a chunk arrived (and
+       every such flit reported where the episode has one event). No flit
+       may be taken with ``ENABLE`` clear, or with ``ll_link_up`` low unless
+       it is the flit in progress when the port left L0, a flit that
+       wakes a transmitter in L0s must be on the lanes within
+       ``EXIT_TIMEOUT`` + ``FTS_COUNT`` + 8 cycles, and both ends must be
+       back in L0 within the training bound, with ``CNT_RETRAIN`` raised by
+       the trainings the events give and ``STATUS`` as the model predicts.
+       Where both ends are in LINK_DOWN after ``ENABLE`` was set again, which
+       the edge rule of LINK_DOWN allows, ``CMD.RETRAIN`` brings them back.
+       No receive hold is placed over an ``ENABLE`` clear of its port,
+       which ``test_disable_hold`` covers.
+   * -
+     - ``flit_in_progress_at_training_entry``
+     - Twelve trainings requested at port A at x8, x4 and x2 under full
+       traffic, on random slots of A's flits. A port may take a flit with
+       ``ll_link_up`` low only to complete the one in progress, and every
+       flit must be delivered once and in order with no drop.
+   * - ``test_disable_hold``
+     - ``held_flit_at_enable_clear``
+     - ``ENABLE`` cleared at port A in the middle of a 12-cycle receive
+       hold, eight times, where the held flit must stay on ``m_rx_data``
+       until ``m_rx_ready`` is high (Ports). Its runs are listed as known,
+       because the port drops and reports the held flit.
 
 Most runs use ``LANE_W`` 40. Every shipped build also runs
 ``test_x8_traffic`` at ``LANE_W`` 320.
