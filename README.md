@@ -196,9 +196,18 @@ layer's 30 ps (+10.8 ps).
 
 ### Known issues
 
-None of these loses or corrupts a flit that the interface specification
-says is delivered, and none is a hang.
+None of these is a hang, and none but the first corrupts or loses a flit
+that the interface specification says is delivered.
 
+- When `ENABLE` is cleared while the link layer holds `m_rx_ready` low with
+  a flit presented, the port drops that flit and reports it on
+  `ll_rx_drop` and in `CNT_DROP`, and `m_rx_valid` falls while the flit is
+  held. The interface specification says a held flit stays presented until
+  `m_rx_ready` is high (Ports), and its rule for clearing `ENABLE`
+  (Registers) drops the flits in the receive assembly, which can be read to
+  include the held one. The runs of `test_disable_hold` check the first
+  rule and are marked known, and the random soak `test_soak` places no
+  receive hold over an `ENABLE` clear.
 - With `EXIT_TIMEOUT` 80, a receive L0s exit that fails trains with
   `ll_link_up` low 82 cycles after lane 0 left electrical idle, where the
   interface specification (L0s, Receiver) says at most `EXIT_TIMEOUT`
