@@ -180,7 +180,10 @@ Receive events and status
        a control slot that failed the vote while armed, and a MARKER that
        arrived unarmed or with a wrong width or tag. From
        the faulty slot on the receiver delivers nothing until a training
-       deskew succeeds.
+       deskew succeeds. A receiver that stopped while the checks were off,
+       for example on idle lanes late in configuration, and is still stopped
+       when they come on, gives the pulse in its first slot with the checks
+       on, so a port that reaches L0 that way trains again.
    * - ``rx_drop``
      - rx, regs and ``ll_rx_drop``
      - Pulse per flit dropped whole after one of its chunks was received.

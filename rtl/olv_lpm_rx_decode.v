@@ -155,6 +155,9 @@ module olv_lpm_rx_decode (
   wire [      NUM_LANES-1:0] skip_bad;
   wire                       skip_abort;
   wire                       vote_abort;
+  wire                       fault_now;
+  wire                       halt_fault;
+  reg                        halt_unreported;
 
   // loss counting
   wire [      NUM_LANES-1:0] lane_good;
@@ -495,12 +498,30 @@ module olv_lpm_rx_decode (
   // The power control turns the checks on only in the second cycle after an
   // L0s exit, so the slot right after the exit takes its checks from the
   // exit itself. Otherwise a bad slot there would halt with no training.
+  assign fault_now = (slot_abort & (rx_check_en | exit_done)) | (vote_abort & vote_check_en);
+
+  // A stop with the checks off, for example by idle lanes late in
+  // configuration, can last into L0. We keep it and report it as a fault in
+  // the first slot with the checks on, since only a training restarts the
+  // receiver.
+  assign halt_fault = slot_live & halt_unreported & rx_check_en;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      halt_unreported <= 1'b0;
+    end else if (disabled | train_apply | halt_fault) begin
+      halt_unreported <= 1'b0;
+    end else if ((slot_abort | vote_abort | exit_abandon) & ~fault_now) begin
+      halt_unreported <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       halted   <= 1'b1;
       rx_fault <= 1'b0;
     end else begin
-      rx_fault <= ((slot_abort & (rx_check_en | exit_done)) | (vote_abort & vote_check_en)) & ~disabled;
+      rx_fault <= (fault_now | halt_fault) & ~disabled;
       if (disabled) begin
         halted <= 1'b1;
       end else if (train_apply) begin
