@@ -1,8 +1,9 @@
-"""ENABLE cleared by a write placed on one cycle of a flit in progress, of a width change or of an L0s exit."""
+"""ENABLE cleared by a write placed on one cycle of a flit in progress, of a width change, of an L0s exit or of the peer's configuration."""
 
 import cocotb
 
 from olv_const import (
+    BT_CFG,
     BT_FTS,
     BT_MARKER,
     BT_WACK,
@@ -11,6 +12,7 @@ from olv_const import (
     LINK_DISABLED,
     NUM_LANES,
     REG_CTRL,
+    REG_TRAIN_CFG,
     WIDTH_NAME,
     WIDTH_X2,
     WIDTH_X4,
@@ -28,8 +30,13 @@ from olv_flows import (
     settle_and_compare,
     training_bound,
 )
+from olv_blocks import Block
 from olv_link import CheckError
 from olv_phy import ALL_LANES
+
+# The first slot of a port in L0 with its receiver stopped is a receive fault,
+# which takes ll_link_up low two cycles later. The rest is margin.
+STRAY_L0_LIMIT = 8
 
 
 def chunk_on_lane0(port):
@@ -449,4 +456,66 @@ async def enable_cleared_in_l0s_exit(dut):
             bench.log.info("first FTS at %s, write at %d: again", first_fts.get("cycle"), clear.access)
         else:
             raise CheckError("bench: the write never landed at offset %s of the L0s exit" % offset)
+    await finish(bench, failures)
+
+
+@cocotb.test()
+async def enable_cleared_in_peer_configuration(dut):
+    """Port A retrains, and port B's ENABLE is cleared 2 to 4 cycles after B sends its first acked CFG.
+
+    Port A sends 15 acked CFG blocks before it leaves configuration, so it
+    takes B's acked CFG, sees every lane go idle while still configuring, and
+    reaches L0 with its receiver stopped. Its first slot in L0 must be a receive
+    fault, so it may stay in L0 for no more than a few cycles while B is disabled.
+    """
+    bench, model = await make_pair(dut, variant=22)
+    a, b = bench.a, bench.b
+    await bring_up_with_traffic(bench, model)
+    partial = PartialFlit(b.scoreboard)
+    await bench.write(a, REG_TRAIN_CFG, 15)
+    failures = []
+    reached = 0
+
+    for gap in (2, 3, 4):
+        label = "ENABLE of port B cleared %d cycles after its first acked CFG" % gap
+        await bench.cycles(bench.rng.randint(20, 80))
+        clear = EnableClear(bench, b, partial, label)
+        stray = {"rise": None, "longest": 0}
+
+        def place(cycle):
+            if clear.access is not None or b.link_up or lane0_block(b) != BT_CFG:
+                return
+            if Block(b.tx_word).field("ack"):
+                open_episode(bench)
+                clear.schedule(cycle + gap)
+
+        def watch_a(cycle):
+            if clear.access is None or cycle <= clear.access + 1 or b.ctrl & CTRL_ENABLE:
+                return
+            if not a.link_up:
+                if stray["rise"] is not None:
+                    # The flits port A took meanwhile went to a disabled port, and its fall tells the link layer.
+                    a.scoreboard.forgive_outstanding()
+                stray["rise"] = None
+                return
+            if stray["rise"] is None:
+                stray["rise"] = cycle
+            length = cycle - stray["rise"] + 1
+            stray["longest"] = max(stray["longest"], length)
+            if length == STRAY_L0_LIMIT + 1:
+                bench.fail("%s: port A in L0 for more than %d cycles with port B disabled, from cycle %d"
+                           % (label, STRAY_L0_LIMIT, stray["rise"]))
+
+        bench.hooks.append(place)
+        bench.hooks.append(watch_a)
+        bench.retrain_pulse(a)
+        await bench.wait_until(lambda: clear.access is not None, 2 * training_bound(bench), "acked CFG of port B")
+        bench.hooks.remove(place)
+        failures += await disable_and_return(bench, model, clear, WIDTH_X8, wait_peer=False)
+        bench.hooks.remove(watch_a)
+        bench.log.info("%s: port A in L0 for %d cycles while B was disabled", label, stray["longest"])
+        if stray["longest"]:
+            reached += 1
+    if not reached:
+        failures.append("bench: port A never reached L0 while port B was disabled")
     await finish(bench, failures)
