@@ -420,15 +420,18 @@ class Bench(BenchBase):
             await read_only
             if self.output_dump is not None:
                 self.output_dump.write(self.cycle)
-            try:
-                for port in self.ports:
-                    self._sample_port(port)
-                self._step_channel(self.a, self.b, self.channel_ab)
-                self._step_channel(self.b, self.a, self.channel_ba)
-                for hook in list(self.hooks):
-                    hook(self.cycle)
-            except CheckError as error:
-                self.fail(str(error))
+            # Every step runs even after a failed check in an earlier one, so
+            # a reported failure never stalls the channels and so shifts the
+            # lanes against each other.
+            steps = [lambda port=port: self._sample_port(port) for port in self.ports]
+            steps.append(lambda: self._step_channel(self.a, self.b, self.channel_ab))
+            steps.append(lambda: self._step_channel(self.b, self.a, self.channel_ba))
+            steps.extend(lambda hook=hook: hook(self.cycle) for hook in list(self.hooks))
+            for step in steps:
+                try:
+                    step()
+                except CheckError as error:
+                    self.fail(str(error))
             if self.cycle - self.last_progress > self.watchdog_limit:
                 self.fail("watchdog: no progress for %d cycles" % self.watchdog_limit)
                 self.last_progress = self.cycle
