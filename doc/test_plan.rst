@@ -487,6 +487,13 @@ Tests
        chunk 0. Every flit A took reaches B or is dropped and reported, with
        an exact count, and so is the part of a flit that B got before A took
        it.
+   * -
+     - ``enable_cleared_in_peer_configuration``
+     - Port A retrains with ``CFG_COUNT`` 15, and port B's ``ENABLE`` is
+       cleared 2, 3 and 4 cycles after B's first acked CFG, so A sees every
+       lane go idle while still in configuration. Where A reaches L0, it must
+       leave within 8 cycles on a receive fault, and at least one gap must
+       take A to L0.
    * - ``test_retrain_l0s``
      - ``retrain_while_following``,
        ``transmit_exit_fails_while_following``,
