@@ -109,22 +109,22 @@ make target named beside it.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
-| Default build, ASAP7 | under 30,000 cells | 27,131 cells, 8,995 flops | `make synth` |
-| Control units (regs, activity, power, width, retrain) | under 6,000 cells and 900 flops | 4,185 cells, 748 flops | `make synth` |
-| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +404 ps | `make synth` |
+| Default build, ASAP7 | under 30,000 cells | 27,140 cells, 8,996 flops | `make synth` |
+| Control units (regs, activity, power, width, retrain) | under 6,000 cells and 900 flops | 4,179 cells, 748 flops | `make synth` |
+| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +354 ps | `make synth` |
 | Downshift, `s_tx_ready` low beyond the flit in progress | 8 cycles | 2 cycles | `make test` |
 | Upshift, WACK at the receive lanes to the first new-width word | 16 cycles | 8 cycles | `make test` |
 | L0s exit, flit presented to its first word on the lanes | P0s exit latency + FTS count + 8 (36 and 37 cycles in the two runs) | 30 and 31 cycles | `make test` |
-| Self-checking tests, four shipped builds and a mixed pair | all pass | 986 passed, 0 failed (75 runs), and the 6 cases of the 2 runs of `test_l0s_exit_bound` failing as marked known (see Known issues) | `make test` |
-| Line coverage of `rtl/olv_lpm*.v` | 90 % | 98.7 % (710 of 719), lowest file `olv_lpm_power_l1.v` at 94.9 % | `make coverage` |
-| Branch coverage of `rtl/olv_lpm*.v` | 90 % | 98.3 % (413 of 420), lowest file `olv_lpm_power_l1.v` at 91.7 % | `make coverage` |
+| Self-checking tests, four shipped builds and a mixed pair | all pass | 1,035 passed, 0 failed (84 runs), and 10 cases failing in the 6 runs marked known: 6 in the 2 runs of `test_l0s_exit_bound`, 2 in the 2 runs of `test_disable_hold` and 1 in each of 2 runs of `test_soak` (see Known issues) | `make test` |
+| Line coverage of `rtl/olv_lpm*.v` | 90 % | 98.9 % (725 of 733), lowest file `olv_lpm_width.v` at 94.5 % | `make coverage` |
+| Branch coverage of `rtl/olv_lpm*.v` | 90 % | 98.6 % (420 of 426), lowest file `olv_lpm_power_l1.v` at 93.3 % | `make coverage` |
 | Cover points (checker `cover property` and testbench) | every one hit | 25 of 25 checker points and 13 of 13 testbench points hit, nothing excluded | `make coverage` |
 | Formal proofs | every one passes | 15 of 15 jobs pass: 9 unbounded proofs (PDR or k-induction) and 6 cover tasks | `make formal` |
 | Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 27 killed, 3 proved equivalent (m17, m22, m30), none waived; row m24 left the count because its line was rewritten, and m31 was drawn in its place | `make mutants` |
-| Setup WNS and TNS at WC, BC | 0 ps or more | +103.8 ps and 0 ps at WC, +261.2 ps and 0 ps at BC | `make pnr` |
-| Hold WNS at WC, BC | 0 ps or more | +18.8 ps at WC, +10.8 ps at BC | `make pnr` |
-| Routing | every net routed, no router DRC violation | 50,531 nets routed, none open, 0 violations | `make pnr` |
-| Die and cell area | none | die 270 x 270 um (72,900 um2), cells 6,199 um2 (8.8 % of the core) | `make pnr` |
+| Setup WNS and TNS at WC, BC | 0 ps or more | +107.5 ps and 0 ps at WC, +267.7 ps and 0 ps at BC | `make pnr` |
+| Hold WNS at WC, BC | 0 ps or more | +15.0 ps at WC, +12.8 ps at BC | `make pnr` |
+| Routing | every net routed, no router DRC violation | 52,060 nets routed, none open, 0 violations | `make pnr` |
+| Die and cell area | none | die 270 x 270 um (72,900 um2), cells 6,340 um2 (9.0 % of the core) | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Gate-level pair test of the synthesized netlist | passes | passed | `make pnr` |
 | Every output of both ports, RTL against the synthesized netlist (`l0s_across_width_changes`, seed 3, full width) | equal in every cycle | equal in all 2,222 cycles, `m_rx_data` from the first flit | `make pnr` |
@@ -135,13 +135,13 @@ Synthesis per unit (`make synth`, ASAP7 RVT, slow corner):
 | Unit | Cells | Flops |
 |---|---|---|
 | Top (wiring and input buffers) | 1,149 | 0 |
-| Register file and counters (`olv_lpm_regs`) | 2,077 | 435 |
-| Activity monitor (`olv_lpm_activity`) | 319 | 47 |
-| Power-state controller (`olv_lpm_power`) | 822 | 118 |
-| Width negotiation (`olv_lpm_width`) | 581 | 85 |
+| Register file and counters (`olv_lpm_regs`) | 2,071 | 435 |
+| Activity monitor (`olv_lpm_activity`) | 326 | 47 |
+| Power-state controller (`olv_lpm_power`) | 810 | 118 |
+| Width negotiation (`olv_lpm_width`) | 586 | 85 |
 | Retraining (`olv_lpm_retrain`) | 386 | 63 |
-| Transmit path (`olv_lpm_tx`) | 1,890 | 13 |
-| Receive path (`olv_lpm_rx`) | 19,907 | 8,234 |
+| Transmit path (`olv_lpm_tx`) | 1,885 | 13 |
+| Receive path (`olv_lpm_rx`) | 19,927 | 8,235 |
 
 The latency figures are the worst case over the runs of `test_width` and
 `test_l0s` at `LANE_W` 320, as defined in the interface specification,
@@ -190,9 +190,9 @@ until 30 ps after it, the hold split of the same section. The other outputs
 give a capturing flop 20 ps of hold. The hold repair after global routing
 aims 20 ps above zero, because the routed wires move hold paths by a few ps.
 The worst setup path at WC runs from `phy_tx_pstate` to `s_tx_ready`
-(+103.8 ps), which the split leaves 1,050 ps for. The worst hold path is at
+(+107.5 ps), which the split leaves 1,050 ps for. The worst hold path is at
 BC, from a receive flit register to `m_rx_data`, which must hold for the
-layer's 30 ps (+10.8 ps).
+layer's 30 ps (+12.8 ps).
 
 ### Known issues
 
@@ -208,6 +208,13 @@ that the interface specification says is delivered.
   include the held one. The runs of `test_disable_hold` check the first
   rule and are marked known, and the random soak `test_soak` places no
   receive hold over an `ENABLE` clear.
+- The `test_soak` runs of the build without x2 at seeds 3 and 5 are marked
+  known. After an episode that clears the `ENABLE` of one port during an
+  L0s exit, the pair is back in L0 with the direction from B to A at x4,
+  where the bench's model expects x8. Whether the design or the bench's
+  expectation is wrong has not been found yet. Of 30 further seeds of the
+  random soak on the same tree (27 of the default build, 3 of the build
+  without x2), all but seed 5 passed.
 - With `EXIT_TIMEOUT` 80, a receive L0s exit that fails trains with
   `ll_link_up` low 82 cycles after lane 0 left electrical idle, where the
   interface specification (L0s, Receiver) says at most `EXIT_TIMEOUT`
@@ -867,10 +874,10 @@ whole when the step ends. A failing step fails CI, and the other steps
 still run to their end.
 
 `.ci/run` on a clean clone with an empty HOME passed on 8 cores, its make
-line ending after 1,364 s (23 minutes) against an aim of half an hour,
-while layouts and synthesis runs used four more threads of the same
+line ending after 2,361 s (39 minutes), over the aim of half an hour,
+while a synthesis run and three more simulator jobs used the same
 machine. The longest single jobs are the planted-fault proofs of m76
-(609 s) and m45 (386 s), and the planted-fault step took 1,135 s in all.
+(1,007 s) and m45 (786 s), and the planted-fault step took 1,789 s in all.
 An earlier measure with two jobs in place of N, before the Olivares-RPL
 proofs and Olivares-MTL were added, took 52 minutes, so a 2-core machine
 would pass CI's two-hour limit but not the half-hour aim.
