@@ -476,11 +476,24 @@ async def exit_with_late_lane(dut, width):
         raise CheckError("bench: lane %d delivered FTS in %s while locked, wanted none and then data"
                          % (late, watch.fts[late]))
 
+    await resume_after_exit_fault(bench, model, before)
+    return watch, timeouts
+
+
+async def resume_after_exit_fault(bench, model, before):
+    """After an L0s exit that ends in a fault training: back in L0 with one training counted at each port in before.
+
+    before maps port names to their exit_counters from before the exit. Port
+    A then sends 20 more flits, and every flit and drop report is checked.
+    """
+    a = bench.a
     model.train()
     await bench.wait_link_up(training_bound(bench))
     await settle_and_compare(bench, model, negotiation_bound(bench), FULL)
     a.scoreboard.drops_allowed = False
     for port in bench.ports:
+        if port.name not in before:
+            continue
         count = await bench.read(port, REG_CNT_RETRAIN)
         if count != before[port.name]["retrain"] + 1:
             raise CheckError("port %s: CNT_RETRAIN went from %d to %d"
@@ -490,4 +503,3 @@ async def exit_with_late_lane(dut, width):
     await bench.drain()
     bench.final_checks()
     await bench.check_drop_counters()
-    return watch, timeouts

@@ -8,7 +8,6 @@ from olv_flows import (
     EXIT_REPORT_WAIT,
     FULL,
     bring_up_follower,
-    burst_done,
     check_clean_exit,
     entry_bound,
     exit_counters,
@@ -19,6 +18,7 @@ from olv_flows import (
     latency_window,
     make_pair,
     negotiation_bound,
+    resume_after_exit_fault,
     set_transmit_width,
     settle_and_compare,
     training_bound,
@@ -241,16 +241,7 @@ async def lock_lost_after_exit(dut, width):
         raise CheckError("port B: ll_link_up fell in cycle %d, lane 0 lost lock in %d"
                          % (watch.link_fall, loss.dropped_pins))
 
-    model.train()
-    await bench.wait_link_up(training_bound(bench))
-    await settle_and_compare(bench, model, negotiation_bound(bench), FULL)
-    a.scoreboard.drops_allowed = False
-    count = await bench.read(b, REG_CNT_RETRAIN)
-    if count != start["retrain"] + 1:
-        raise CheckError("port B: CNT_RETRAIN went from %d to %d" % (start["retrain"], count))
-    a.source.set_rate(1.0, limit=a.source.taken_total + 20)
-    await bench.wait_until(lambda: burst_done(a), 400, "flits after the training")
-    await finish(bench)
+    await resume_after_exit_fault(bench, model, {"B": start})
 
 
 class LockLossAfterEidle:

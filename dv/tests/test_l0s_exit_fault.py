@@ -3,11 +3,9 @@
 import cocotb
 
 from olv_blocks import Block
-from olv_const import BT_FTS, LANES_OF_WIDTH, REG_CNT_RETRAIN
+from olv_const import BT_FTS, LANES_OF_WIDTH
 from olv_flows import (
-    FULL,
     bring_up_follower,
-    burst_done,
     exit_counters,
     exit_timeouts,
     exit_with_late_lane,
@@ -15,9 +13,7 @@ from olv_flows import (
     l0s_exit,
     latency_window,
     make_pair,
-    negotiation_bound,
-    settle_and_compare,
-    training_bound,
+    resume_after_exit_fault,
 )
 from olv_link import CheckError
 
@@ -113,15 +109,4 @@ async def lock_lost_in_skipped_slots(dut, relock, width):
         raise CheckError("port B: ll_link_up fell in cycle %d, lane 0 was unlocked in %d and %d"
                          % (watch.link_fall, glitch.fts_pins + 1, glitch.fts_pins + 2))
 
-    model.train()
-    await bench.wait_link_up(training_bound(bench))
-    await settle_and_compare(bench, model, negotiation_bound(bench), FULL)
-    a.scoreboard.drops_allowed = False
-    count = await bench.read(b, REG_CNT_RETRAIN)
-    if count != start["retrain"] + 1:
-        raise CheckError("port B: CNT_RETRAIN went from %d to %d" % (start["retrain"], count))
-    a.source.set_rate(1.0, limit=a.source.taken_total + 20)
-    await bench.wait_until(lambda: burst_done(a), 400, "flits after the training")
-    await bench.drain()
-    bench.final_checks()
-    await bench.check_drop_counters()
+    await resume_after_exit_fault(bench, model, {"B": start})
