@@ -910,8 +910,9 @@ it in time, the receive L0s timer expires and the port trains.
 
 A TRAIN that arrives while the receiver follows the peer does not start a
 training by itself. The peer's lanes are then out of electrical idle, so
-the receive L0s timer runs, and the port trains when it expires, at most
-``EXIT_TIMEOUT`` cycles after lane 0 left electrical idle.
+the receive L0s timer runs, and the port trains when it expires. The first
+cycle ``ll_link_up`` is low then comes ``EXIT_TIMEOUT`` + 2 cycles after the
+first cycle ``phy_rx_eidle[0]`` is low.
 
 The receive L0s timer counts the cycles in which the receiver follows the
 peer and lane 0 is out of electrical idle, and restarts from zero whenever
@@ -1213,14 +1214,15 @@ and the link layer's own times, and software must program for them.
 - ``L1_HS_TIMEOUT`` ≥ the link layer's quiesce time + 2 *L* + 32, and ≥ the
   PHY's P1 entry time + 16.
 - ``FTS_COUNT`` ≥ *R* + 3, where *R* is the PHY's relock time after
-  electrical idle, counted from the first cycle ``phy_rx_eidle`` is low on
-  a lane to the first cycle ``phy_rx_lock`` is high on it. The word of the
-  lock cycle is valid and counts, and a lane that relocks up to two cycles
-  earlier in the latency window skips up to two words. The 3 cover both,
-  so every active lane delivers at least one FTS while locked. For example,
-  with *R* = 9 and ``FTS_COUNT`` 12, a lane whose ``phy_rx_eidle`` falls
-  with the first FTS reports lock in the cycle that would carry the 10th
-  FTS at its old latency. If it relocks two cycles earlier, that cycle
+  electrical idle, counted from the cycle in which the first FTS of the exit
+  reaches a lane, at the latency the lane had before electrical idle, to the
+  first cycle ``phy_rx_lock`` is high on it. ``phy_rx_eidle`` may fall in
+  that cycle or later. The word of the lock cycle is valid and counts, and
+  a lane that relocks up to two cycles earlier in the latency window skips
+  up to two words. The 3 cover both, so every active lane delivers at least
+  one FTS while locked. For example, with *R* = 9 and ``FTS_COUNT`` 12, a
+  lane that the first FTS reaches in cycle *c* reports lock in the cycle
+  that would carry the 10th FTS at its old latency. If it relocks two cycles earlier, that cycle
   carries the 12th, which is then the only FTS it delivers while locked.
 - ``EXIT_TIMEOUT`` ≥ the PHY's P0s exit time + 8, and ≥ 8 plus the PHY's
   idle-detect time, and ≥ ``FTS_COUNT`` + *R* + 16, with *R* as above.
@@ -1258,6 +1260,9 @@ high, the ``CMD.WAKE`` write, or ``phy_rx_eidle[0]`` low):
    * - Transmitter in L0s
      - Flits resume within ``EXIT_TIMEOUT`` + ``FTS_COUNT`` + 8, or training
        starts at ``EXIT_TIMEOUT`` + 2
+   * - Receiver following the peer in L0s
+     - Training starts at ``EXIT_TIMEOUT`` + 2 unless the FTS alignment is
+       done first
    * - L1_ENTRY before the commit point
      - Back in L0 within 8 (an answering end sends L1NAK first)
    * - L1_ENTRY after the commit point

@@ -390,10 +390,9 @@ Tests
        with a shifted chunk and come back with ``CNT_RETRAIN`` one higher.
    * - ``test_l0s_exit_bound``
      - ``receive_timer_bound``
-     - The exit of ``lane_locks_after_fts_run``, with ``ll_link_up`` at B
-       required low ``EXIT_TIMEOUT`` − 1 or ``EXIT_TIMEOUT`` cycles after
-       lane 0 left electrical idle. Its runs are marked known while
-       ``ll_link_up`` falls 82 cycles after with ``EXIT_TIMEOUT`` 80.
+     - The exit of ``lane_locks_after_fts_run``, with the first cycle of
+       ``ll_link_up`` low at B required exactly ``EXIT_TIMEOUT`` + 2 cycles
+       after the first cycle ``phy_rx_eidle[0]`` is low.
    * - ``test_mixed``
      - ``x2_refused_between_builds``, ``x2_training_is_link_down``
      - Port A built without x2 and port B with it. A target of x2 is refused

@@ -115,7 +115,7 @@ make target named beside it.
 | Downshift, `s_tx_ready` low beyond the flit in progress | 8 cycles | 2 cycles | `make test` |
 | Upshift, WACK at the receive lanes to the first new-width word | 16 cycles | 8 cycles | `make test` |
 | L0s exit, flit presented to its first word on the lanes | P0s exit latency + FTS count + 8 (36 and 37 cycles in the two runs) | 30 and 31 cycles | `make test` |
-| Self-checking tests, four shipped builds and a mixed pair | all pass | 1,035 passed, 0 failed (84 runs), and 10 cases failing in the 6 runs marked known: 6 in the 2 runs of `test_l0s_exit_bound`, 2 in the 2 runs of `test_disable_hold` and 1 in each of 2 runs of `test_soak` (see Known issues) | `make test` |
+| Self-checking tests, four shipped builds and a mixed pair | all pass | 1,041 passed, 0 failed (84 runs), and 4 cases failing in the 4 runs marked known: 1 in each of the 2 runs of `test_disable_hold` and the 2 known runs of `test_soak` (see Known issues) | `make test` |
 | Line coverage of `rtl/olv_lpm*.v` | 90 % | 98.9 % (725 of 733), lowest file `olv_lpm_width.v` at 94.5 % | `make coverage` |
 | Branch coverage of `rtl/olv_lpm*.v` | 90 % | 98.6 % (420 of 426), lowest file `olv_lpm_power_l1.v` at 93.3 % | `make coverage` |
 | Cover points (checker `cover property` and testbench) | every one hit | 25 of 25 checker points and 13 of 13 testbench points hit, nothing excluded | `make coverage` |
@@ -215,12 +215,6 @@ that the interface specification says is delivered.
   expectation is wrong has not been found yet. Of 30 further seeds of the
   random soak on the same tree (27 of the default build, 3 of the build
   without x2), all but seed 5 passed.
-- With `EXIT_TIMEOUT` 80, a receive L0s exit that fails trains with
-  `ll_link_up` low 82 cycles after lane 0 left electrical idle, where the
-  interface specification (L0s, Receiver) says at most `EXIT_TIMEOUT`
-  cycles. The runs of `test_l0s_exit_bound` check that bound and are
-  marked known. The exit fails into training as specified, and no flit is
-  lost beyond the fault rules.
 - A flit lost to a fault is counted in `CNT_DROP` only when the receiver
   saw one of its chunks, and the count is exact only while one lane of the
   width stays locked and receives every flit that any lane receives.
