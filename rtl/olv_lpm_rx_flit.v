@@ -7,8 +7,9 @@
 // is presented from the cycle after its last chunk is written. Receive ready
 // is only an overflow check: while a presented flit is held, the register is
 // not written and the flit being assembled is marked and dropped whole when it
-// completes. A lost chunk marks its flit the same way, and a flush drops the
-// flit in progress.
+// completes. A lost chunk marks its flit the same way, and a flush or DISABLED
+// drops the flit in progress. A presented flit stays presented in every link
+// state, DISABLED too, until receive ready takes it.
 module olv_lpm_rx_flit #(
     parameter LANE_W = 320,
     parameter HAS_X2 = 1
@@ -45,7 +46,6 @@ module olv_lpm_rx_flit #(
   reg  [           1:0] chunk_count;
   reg                   flit_marked;
   reg                   present_valid;
-  reg  [           1:0] drop_backlog;
   reg                   drop_pulse;
 
   wire                  held;
@@ -56,9 +56,6 @@ module olv_lpm_rx_flit #(
   wire                  complete;
   wire                  drop_complete;
   wire                  drop_flush;
-  wire                  drop_present;
-  wire [           1:0] drops_now;
-  wire [           2:0] drops_total;
 
   // chunk groups, inverted
   wire [NUM_GROUPS-1:0] group_enable;
@@ -93,9 +90,6 @@ module olv_lpm_rx_flit #(
   assign complete = chunk & last_chunk & ~flush & ~disabled;
   assign drop_complete = complete & mark;
   assign drop_flush = (flush | disabled) & ((chunk_count != 2'd0) | chunk);
-  assign drop_present = disabled & present_valid;
-  assign drops_now = {1'b0, drop_complete | drop_flush} + {1'b0, drop_present};
-  assign drops_total = {1'b0, drop_backlog} + {1'b0, drops_now};
 
   assign flit_partial = (chunk_count != 2'd0);
 
@@ -117,8 +111,6 @@ module olv_lpm_rx_flit #(
   always @(posedge clk) begin
     if (!rst_n) begin
       present_valid <= 1'b0;
-    end else if (disabled) begin
-      present_valid <= 1'b0;
     end else if (complete & ~mark) begin
       present_valid <= 1'b1;
     end else if (m_rx_ready) begin
@@ -127,17 +119,16 @@ module olv_lpm_rx_flit #(
   end
 
   // both outputs are low during reset, which is synchronous
-  assign m_rx_valid = present_valid & ~disabled & rst_n;
+  assign m_rx_valid = present_valid & rst_n;
   assign rx_drop    = drop_pulse & rst_n;
 
-  // drop pulses, one per cycle
+  // At most one flit ends dropped in a cycle, as a flush or DISABLED stops
+  // any completion, so one pulse a cycle reports every drop.
   always @(posedge clk) begin
     if (!rst_n) begin
-      drop_pulse   <= 1'b0;
-      drop_backlog <= 2'd0;
+      drop_pulse <= 1'b0;
     end else begin
-      drop_pulse   <= (drops_total != 3'd0);
-      drop_backlog <= (drops_total == 3'd0) ? 2'd0 : drops_total[1:0] - 2'd1;
+      drop_pulse <= drop_complete | drop_flush;
     end
   end
 
