@@ -74,16 +74,21 @@ module olv_lpm_rx_checker #(
 
   assign checking = rst_n && reset_seen;
 
-  // presented flit held until taken
+  // presented flit held until taken, in every link state
   a_valid_hold :
   assert property (@(posedge clk) disable iff (!checking)
-      m_rx_valid && !m_rx_ready |=> disabled || (m_rx_valid && $stable(
-      m_rx_data
-  )));
+      m_rx_valid && !m_rx_ready |=> m_rx_valid && $stable(m_rx_data));
 
-  // nothing presented in reset or DISABLED
+  // nothing presented in reset
   a_reset_quiet :
-  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n || disabled |-> !m_rx_valid);
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !m_rx_valid);
+
+  // In DISABLED a flit is newly presented only in the first cycle, when its
+  // last chunk was written in the cycle before.
+  a_disabled_no_new :
+  assert property (@(posedge clk) disable iff (!checking)
+      disabled && m_rx_valid |-> $past(m_rx_valid && !m_rx_ready) ||
+          $past(!disabled && flit_complete && !flit_mark));
 
   // a flit is never completed for presentation while halted
   a_no_complete_halted :
@@ -233,9 +238,28 @@ module olv_lpm_rx_checker #(
     end
   endgenerate
 
+  // held in DISABLED, for the covers
+  logic held_disabled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !m_rx_valid || m_rx_ready) begin
+      held_disabled <= 1'b0;
+    end else if (disabled) begin
+      held_disabled <= 1'b1;
+    end
+  end
+
   // coverage
   c_hold :
   cover property (@(posedge clk) disable iff (!checking) m_rx_valid && !m_rx_ready);
+  c_present_first_disabled :
+  cover property (@(posedge clk) disable iff (!checking)
+      disabled && m_rx_valid && !$past(m_rx_valid && !m_rx_ready));
+  c_hold_disabled_taken :
+  cover property (@(posedge clk) disable iff (!checking) held_disabled && m_rx_valid && m_rx_ready);
+  c_hold_disabled_taken_later :
+  cover property (@(posedge clk) disable iff (!checking)
+      held_disabled && !disabled && m_rx_valid && m_rx_ready);
   c_marker :
   cover property (@(posedge clk) disable iff (!checking) marker_hit);
   c_vote_abort :
@@ -353,8 +377,7 @@ module olv_lpm_rx_flit_checker #(
   logic [                 2:0] position;
   logic                        marked;
   logic                        presented;
-  logic [                 2:0] owed;
-  logic [                 2:0] drops_now;
+  logic                        owed;
   logic [NUM_LANES*LANE_W-1:0] assembled;
   logic [NUM_LANES*LANE_W-1:0] assembly;
   logic [                 1:0] last_rx_width;
@@ -368,7 +391,6 @@ module olv_lpm_rx_flit_checker #(
     ends_whole = last && !flushing && !marked && !held && !lost_slot;
     ends_dropped = (last && !flushing && (marked || held || lost_slot)) ||
         (flushing && (position != 3'd0 || chunk));
-    drops_now = 3'(ends_dropped) + 3'(disabled && presented);
     assembled = assembly;
     if (data_slot) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -386,7 +408,7 @@ module olv_lpm_rx_flit_checker #(
       position  <= 3'd0;
       marked    <= 1'b0;
       presented <= 1'b0;
-      owed      <= 3'd0;
+      owed      <= 1'b0;
     end else begin
       if (flushing) begin
         position <= 3'd0;
@@ -396,14 +418,12 @@ module olv_lpm_rx_flit_checker #(
         marked   <= !last && (marked || held || lost_slot);
         assembly <= assembled;
       end
-      if (disabled) begin
-        presented <= 1'b0;
-      end else if (ends_whole) begin
+      if (ends_whole) begin
         presented <= 1'b1;
       end else if (m_rx_ready) begin
         presented <= 1'b0;
       end
-      owed <= owed + drops_now - 3'(rx_drop);
+      owed <= ends_dropped;
     end
   end
 
@@ -425,9 +445,10 @@ module olv_lpm_rx_flit_checker #(
   a_flit_boundary :
   assert property (@(posedge clk) disable iff (!checking) flit_partial == (position != 3'd0));
 
-  // a whole flit is presented, in chunk order, until taken, and only then
+  // A whole flit is presented, in chunk order, until taken, and only then.
+  // DISABLED drops only the flits in assembly.
   a_presented :
-  assert property (@(posedge clk) disable iff (!checking) !disabled |-> m_rx_valid == presented);
+  assert property (@(posedge clk) disable iff (!checking) m_rx_valid == presented);
 
   a_whole_flit :
   assert property (@(posedge clk) disable iff (!checking) ends_whole |=> m_rx_data == $past(
@@ -436,18 +457,16 @@ module olv_lpm_rx_flit_checker #(
 
   a_held_unchanged :
   assert property (@(posedge clk) disable iff (!checking)
-      m_rx_valid && !m_rx_ready |=> disabled || $stable(m_rx_data));
+      m_rx_valid && !m_rx_ready |=> $stable(m_rx_data));
 
   // a dropped flit is never presented, and each drop gives one pulse
   a_dropped_hidden :
   assert property (@(posedge clk) disable iff (!checking)
       ends_dropped |=> !m_rx_valid || $past(held));
 
+  // at most one flit ends dropped in a cycle, and its pulse follows at once
   a_drop_pulses :
-  assert property (@(posedge clk) disable iff (!checking) rx_drop == (owed != 3'd0));
-
-  a_drop_backlog :
-  assert property (@(posedge clk) disable iff (!checking) owed <= 3'd3);
+  assert property (@(posedge clk) disable iff (!checking) rx_drop == owed);
 
   c_whole_held :
   cover property (@(posedge clk) disable iff (!checking) ends_dropped && held);
