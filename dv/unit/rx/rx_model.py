@@ -289,8 +289,10 @@ class Scenario:
 class Expected:
     def __init__(self):
         self.flits = []
+        self.valid = {}
         self.drops = 0
         self.drop_cycles = []
+        self.lost_drop_cycles = []
         self.messages = []
         self.rejects = []
         self.markers = []
@@ -478,9 +480,6 @@ class RxModel:
                     self._drop(cycle + 1)
                 self.chunks = 0
                 self.marked = False
-                if self.presented is not None:
-                    self._drop(cycle + 1)
-                    self.presented = None
         return exp
 
     def _valid_fts(self, lane, first, last):
@@ -512,15 +511,25 @@ class RxModel:
         kept = [report for report in exp.drop_cycles if report < cycle]
         exp.drops -= len(exp.drop_cycles) - len(kept)
         exp.drop_cycles = kept
+        exp.lost_drop_cycles = [report for report in exp.lost_drop_cycles if report < cycle]
 
-    def _drop(self, cycle):
+    def _drop(self, cycle, lost=False):
+        """A drop reported at cycle. The model counts lost chunks at its own
+        slot timing, which need not be the cycle in which the design ends
+        such a flit, so only the number of those drops is exact."""
         self.exp.drops += 1
         self.exp.drop_cycles.append(cycle)
+        if lost:
+            self.exp.lost_drop_cycles.append(cycle)
 
     def _slot(self, cycle, check_en, disabled, ready, follow_start=False):
         exp = self.exp
+        # A presented flit stays presented in every link state, DISABLED too,
+        # until ready takes it.
         held = self.presented is not None and not ready
-        if self.presented is not None and ready and not disabled:
+        if self.presented is not None:
+            exp.valid[cycle] = self.presented
+        if self.presented is not None and ready:
             exp.flits.append((self.presented, self.present_cycle))
             self.presented = None
         vote_abort = self.vote_abort_next
@@ -634,12 +643,12 @@ class RxModel:
             if self.chunks * LANES_OF[width] == NUM_LANES:
                 self.chunks = 0
                 self.marked = False
-                self._drop(cycle + 1)
+                self._drop(cycle + 1, lost=True)
             else:
                 self.marked = True
             return
         if self.chunks:
-            self._drop(cycle + 1)
+            self._drop(cycle + 1, lost=True)
         self.chunks = 0
         self.marked = False
         if marker_part and not switched and not self.exit_wait:
@@ -658,7 +667,7 @@ class RxModel:
             else:
                 self.lane_phase[lane] = 0
         if max(self.lane_flits) > reported:
-            self._drop(cycle + 1)
+            self._drop(cycle + 1, lost=True)
 
     def _data(self, cycle, sender, records, held):
         exp = self.exp

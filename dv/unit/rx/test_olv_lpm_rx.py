@@ -40,7 +40,9 @@ LEVEL_SIGNALS = ("rst_n", "link_state", "rx_check_en", "rx_peer_idle")
 class Observed:
     def __init__(self):
         self.flits = []
+        self.valid = {}
         self.drops = 0
+        self.drop_cycles = []
         self.messages = []
         self.rejects = []
         self.markers = []
@@ -53,6 +55,7 @@ class Observed:
         self.exit_done = []
         self.width = {}
         self.reset_valid = []
+        self.disabled_new = []
 
 
 def rng_for(name):
@@ -95,6 +98,7 @@ async def run_scenario(dut, sc, cycles, label):
     present_start = None
     previous_valid = 0
     previous_taken = 0
+    previous_disabled = False
     for cycle in range(cycles):
         await RisingEdge(dut.clk)
         levels.update(sc.levels.get(cycle, {}))
@@ -114,17 +118,25 @@ async def run_scenario(dut, sc, cycles, label):
 
         await FallingEdge(dut.clk)
         valid = int(dut.m_rx_valid.value)
-        if not levels["rst_n"] or levels["link_state"] == LINK_DISABLED:
-            if valid:
-                obs.reset_valid.append(cycle)
-        if valid and (not previous_valid or previous_taken):
+        disabled = levels["link_state"] == LINK_DISABLED
+        newly = valid and (not previous_valid or previous_taken)
+        if valid and not levels["rst_n"]:
+            obs.reset_valid.append(cycle)
+        # in DISABLED only the first cycle may present a new flit
+        if newly and disabled and previous_disabled and levels["rst_n"]:
+            obs.disabled_new.append(cycle)
+        if newly:
             present_start = cycle
+        if valid:
+            obs.valid[cycle] = int(dut.m_rx_data.value)
         if valid and ready:
             obs.flits.append((int(dut.m_rx_data.value), present_start))
         previous_valid = valid
         previous_taken = valid and ready
+        previous_disabled = disabled
         if int(dut.rx_drop.value):
             obs.drops += 1
+            obs.drop_cycles.append(cycle)
         if int(dut.rx_msg_valid.value):
             obs.messages.append((int(dut.rx_msg.value), cycle))
         if int(dut.rx_ctrl_reject.value):
@@ -177,7 +189,9 @@ def compare(dut, label, sc, exp, obs, model):
     exp.lane_trains = [item for item in exp.lane_trains if item[0] < end]
     exp.peer_trains = [cycle for cycle in exp.peer_trains if cycle < end]
     if obs.reset_valid:
-        errors.append("flit presented in reset or DISABLED at %s" % obs.reset_valid[:4])
+        errors.append("flit presented in reset at %s" % obs.reset_valid[:4])
+    if obs.disabled_new:
+        errors.append("flit first presented after the first DISABLED cycle at %s" % obs.disabled_new[:4])
 
     # flits in order, each presented from the cycle after its last chunk
     if len(exp.flits) != len(obs.flits):
@@ -191,6 +205,32 @@ def compare(dut, label, sc, exp, obs, model):
             break
     if exp.drops != obs.drops:
         errors.append("drops: expected %d, got %d" % (exp.drops, obs.drops))
+
+    # One drop pulse in the cycle after each drop. Drops of lost chunks are
+    # counted above but their cycles are not compared.
+    lost = list(exp.lost_drop_cycles)
+    timed = []
+    for cycle in exp.drop_cycles:
+        if cycle in lost:
+            lost.remove(cycle)
+        else:
+            timed.append(cycle)
+    missing = [cycle for cycle in timed if cycle < end and cycle not in obs.drop_cycles]
+    if missing:
+        errors.append("drop pulses: none at %s of %d pulses at %s" % (
+            missing[:6], len(obs.drop_cycles), obs.drop_cycles[:8]))
+    if not exp.lost_drop_cycles and sorted(cycle for cycle in timed if cycle < end) != obs.drop_cycles:
+        extra = sorted(set(obs.drop_cycles) - set(timed))
+        errors.append("drop pulses at %s, where the model has no drop" % extra[:6])
+
+    # every cycle of presentation
+    if sorted(exp.valid) != sorted(obs.valid):
+        missing = sorted(set(exp.valid) - set(obs.valid))
+        extra = sorted(set(obs.valid) - set(exp.valid))
+        errors.append("m_rx_valid: low at %s, high at %s, against the model" % (missing[:6], extra[:6]))
+    changed = [cycle for cycle in sorted(obs.valid) if cycle in exp.valid and obs.valid[cycle] != exp.valid[cycle]]
+    if changed:
+        errors.append("m_rx_data differs from the presented flit at %s" % changed[:6])
 
     # control messages within 2 cycles of their slot, in slot order
     if [m for m, _ in exp.messages] != [m for m, _ in obs.messages]:
@@ -692,7 +732,7 @@ async def test_reset_mid_traffic(dut):
 
 @cocotb.test()
 async def test_disable(dut):
-    """DISABLED drops the flit in assembly and the presented flit, then retrains."""
+    """DISABLED drops the flit in assembly but keeps the presented flit, then retrains."""
     start_clock(dut)
     for width in (X8, X4):
         rng = rng_for("disable%d" % width)
@@ -708,6 +748,84 @@ async def test_disable(dut):
         sc.traffic(8)
         cycles = finish(sc)
         await run_scenario(dut, sc, cycles, "disable %s" % WIDTH_NAMES[width])
+
+
+def expect_held(exp, payload, first, release, label):
+    """The model presents the flit from first and holds it until release."""
+    for cycle in range(first, release + 1):
+        assert exp.valid.get(cycle) == payload, "%s: the model does not hold the flit at %d" % (label, cycle)
+    assert exp.valid.get(first - 1) != payload, "%s: the model presents the flit before %d" % (label, first)
+    assert exp.valid.get(release + 1) != payload, "%s: the model keeps the flit after %d" % (label, release)
+
+
+@cocotb.test()
+async def test_disable_hold(dut):
+    """Receive ready held low across DISABLED: the presented flit stays
+    presented, unchanged, and is taken when ready rises, in DISABLED or after
+    the next training. A later flit in assembly is dropped whole and
+    reported, and a flit whose last chunk came in the cycle before DISABLED
+    is presented in the first DISABLED cycle."""
+    start_clock(dut)
+    placements = ("partial", "late_drop", "late_present")
+    for width in WIDTHS:
+        lanes = LANES_OF[width]
+        slots = NUM_LANES // lanes
+        for placement in placements:
+            if placement == "partial" and slots == 1:
+                continue
+            for release_in in ("disabled", "l0"):
+                label = "disable hold %s %s %s" % (WIDTH_NAMES[width], placement, release_in)
+                rng = rng_for("disablehold%d%s%s" % (width, placement, release_in))
+                sc = Scenario(rng, LANE_W)
+                bring_up(sc, width)
+                sc.traffic(4, control_share=0.0)
+                latency = max(sc.latency[:lanes])
+
+                # the flit held across DISABLED
+                if placement == "late_present":
+                    sc.idle(rng.randrange(3))
+                held_id, held_slots = sc.flit()
+                present = held_slots[-1] + latency + 1
+                dropped = []
+                if placement == "late_present":
+                    disable = present
+                else:
+                    for _ in range(rng.randrange(3)):
+                        dropped.append(sc.flit()[0])
+                    later_id, later_slots = sc.flit()
+                    dropped.append(later_id)
+                    if placement == "partial":
+                        written = 1 + rng.randrange(slots - 1)
+                        disable = later_slots[written - 1] + latency + 1
+                    else:
+                        disable = later_slots[-1] + latency + 1
+                sc.set_level(disable, link_state=LINK_DISABLED, rx_check_en=0)
+                training = disable + 6
+                sc.set_level(training, link_state=LINK_TRAINING)
+                while sc.now + latency <= training:
+                    sc.idle()
+
+                # back to L0, with flits arriving during the hold
+                on = bring_up(sc, width, start=sc.now)
+                if release_in == "disabled":
+                    release = disable + 1 + rng.randrange(4)
+                else:
+                    sc.traffic(3, control_share=0.0)
+                    release = on + latency + 2 + rng.randrange(8)
+                sc.traffic(8, control_share=0.2)
+                sc.hold_ready(present, release - present)
+                cycles = finish(sc)
+
+                exp = await run_scenario(dut, sc, cycles, label)
+                expect_held(exp, sc.flits[held_id], present, release, label)
+                if placement == "late_present":
+                    assert present == disable, label
+                else:
+                    # each later flit of the hold is reported, the one in assembly by DISABLED
+                    reports = [cycle for cycle in exp.drop_cycles if cycle <= disable + 1]
+                    assert len(reports) >= len(dropped), "%s: the model drops %s" % (label, reports)
+                    assert reports[-1] == (disable + 1 if placement == "partial" else disable), \
+                        "%s: the model reports the last drop at %d" % (label, reports[-1])
 
 
 @cocotb.test()
