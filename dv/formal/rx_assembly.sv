@@ -107,18 +107,21 @@ module rx_assembly #(
   wire       ends_dropped = (last && !flushing && (marked || held || lost_slot)) ||
       (flushing && (position != 3'd0 || chunk));
 
-  // the presented flit, and drops owed on ll_rx_drop
+  // The presented flit, which DISABLED does not drop, and the drop owed on
+  // ll_rx_drop. At most one flit ends dropped in a cycle.
   reg        presented = 1'b0;
-  reg  [2:0] owed = 3'd0;
-  wire       present_dropped = disabled && presented;
-  wire [2:0] drops_now = {2'd0, ends_dropped} + {2'd0, present_dropped};
+  reg        owed = 1'b0;
+  reg        last_disabled = 1'b0;
+  reg        last_whole = 1'b0;
 
   always @(posedge clk) begin
+    last_disabled <= rst_n && disabled;
+    last_whole    <= rst_n && ends_whole;
     if (!rst_n) begin
       position  <= 3'd0;
       marked    <= 1'b0;
       presented <= 1'b0;
-      owed      <= 3'd0;
+      owed      <= 1'b0;
     end else begin
       if (flushing) begin
         position <= 3'd0;
@@ -127,10 +130,9 @@ module rx_assembly #(
         position <= last ? 3'd0 : position + 3'd1;
         marked   <= !last && (marked || held || lost_slot);
       end
-      if (disabled) presented <= 1'b0;
-      else if (ends_whole) presented <= 1'b1;
+      if (ends_whole) presented <= 1'b1;
       else if (m_rx_ready) presented <= 1'b0;
-      owed <= owed + drops_now - {2'd0, rx_drop};
+      owed <= ends_dropped;
     end
   end
 
@@ -198,9 +200,22 @@ module rx_assembly #(
           watch_marked <= watch_marked || held || lost_slot;
         end
         if (chunk && watch_here) watch_value <= slot_bit;
-      end else if (watch_shown && (disabled || m_rx_ready)) begin
+      end else if (watch_shown && m_rx_ready) begin
         watch_shown <= 1'b0;
       end
+    end
+  end
+
+  // the watched flit held in DISABLED, and first presented there, for the covers
+  reg watch_disabled = 1'b0;
+  reg watch_first = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n || !watch_shown || m_rx_ready) begin
+      watch_disabled <= 1'b0;
+      watch_first    <= 1'b0;
+    end else if (disabled) begin
+      watch_disabled <= 1'b1;
+      if (!last_disabled && last_whole) watch_first <= 1'b1;
     end
   end
 
@@ -209,12 +224,14 @@ module rx_assembly #(
       // the assembly agrees on the flit boundaries
       assert (flit_partial == (position != 3'd0));
 
-      // a whole flit is presented until taken, and only then
-      if (!disabled) assert (m_rx_valid == presented);
-      if (disabled) assert (!m_rx_valid);
+      // a whole flit is presented until taken, in every link state, and only then
+      assert (m_rx_valid == presented);
+
+      // in DISABLED a flit is newly presented only in the first cycle
+      if (disabled && m_rx_valid && !last_held) assert (!last_disabled && last_whole);
 
       // a presented flit holds every chunk of the one watched, in place
-      if (watch_shown && !disabled) assert (shown_bit == watch_value);
+      if (watch_shown) assert (shown_bit == watch_value);
 
       // the chunk watched stays in the register once written
       if (watching && !watch_marked && watch_chunk < first_chunk) assert (shown_bit == watch_value);
@@ -222,8 +239,7 @@ module rx_assembly #(
       // the assembly state matches the flits counted here
       assert (dut.chunk_count == position && dut.flit_marked == marked);
       assert (dut.present_valid == presented);
-      assert ({1'b0, dut.drop_backlog} + {2'b0, dut.drop_pulse} == owed);
-      if (dut.drop_backlog != 2'd0) assert (dut.drop_pulse);
+      assert (dut.drop_pulse == owed);
       assert (position < {1'b0, slots_per_flit});
       if (position == 3'd0) assert (!marked);
       if (watching) assert (position != 3'd0 && marked == watch_marked && rx_width == watch_width);
@@ -232,12 +248,11 @@ module rx_assembly #(
       // a flit dropped is never presented
       if (watch_gone) assert (!m_rx_valid || last_held);
 
-      // a held flit stays unchanged
-      if (last_held && m_rx_valid) assert (shown_bit == last_shown_bit);
+      // a held flit stays presented and unchanged
+      if (last_held) assert (m_rx_valid && shown_bit == last_shown_bit);
 
-      // one drop pulse per flit dropped, none other
-      assert (rx_drop == (owed != 3'd0));
-      assert (owed <= 3'd3);
+      // one drop pulse in the cycle after each flit dropped, none other
+      assert (rx_drop == owed);
     end
   end
 
@@ -245,8 +260,14 @@ module rx_assembly #(
     if (started && rst_n && sample) begin
       cover (watch_shown && watch_width == `OLV_WIDTH_X2 && m_rx_ready);
       cover (watch_shown && watch_width == `OLV_WIDTH_X4 && last_held);
-      cover (owed == 3'd2);
       cover (watch_gone && held);
+
+      // the watched flit held across DISABLED, then taken in it or after it
+      cover (m_rx_valid && watch_shown && watch_disabled && disabled && m_rx_ready);
+      cover (m_rx_valid && watch_shown && watch_disabled && !disabled && m_rx_ready);
+
+      // first presented in the first DISABLED cycle, taken after DISABLED
+      cover (m_rx_valid && watch_shown && watch_first && !disabled && m_rx_ready);
     end
   end
 
