@@ -86,7 +86,7 @@ SKIP = re.compile(
 )
 
 
-def candidate_lines(files):
+def candidate_lines(files, taken_text=frozenset()):
     lines = []
     for name in sorted(files):
         path = os.path.join(ROOT, "rtl", name)
@@ -94,6 +94,8 @@ def candidate_lines(files):
             for number, text in enumerate(handle, 1):
                 text = text.rstrip("\n")
                 if SKIP.match(text) or "!==" in text or "===" in text:
+                    continue
+                if (name, text.split("//")[0].strip()) in taken_text:
                     continue
                 if any(re.search(pattern, text.split("//")[0]) for pattern, _ in OPERATORS):
                     lines.append("%s:%d" % (name, number))
@@ -132,10 +134,13 @@ def main():
         data_files = {name: test for name, test in data_files.items() if name == args.unit}
 
     rows = read_table() if os.path.exists(TABLE) else []
+    # A row's line is known by its number and by its text, because an edit
+    # above it moves the number and the run plants by text as well.
     taken = {(row["file"], str(row["line"])) for row in rows}
+    taken_text = frozenset((row["file"], row["old"]) for row in rows)
     new_rows = []
     for files, count in ((control_files, args.control), (data_files, args.data)):
-        pool = [line for line in candidate_lines(files) if tuple(line.split(":")) not in taken]
+        pool = [line for line in candidate_lines(files, taken_text) if tuple(line.split(":")) not in taken]
         for place in shuffle_pick(pool, count):
             name, number = place.split(":")
             with open(os.path.join(ROOT, "rtl", name)) as handle:
