@@ -37,6 +37,7 @@ QUALIFIED = {
         "phy_tx_ctrl": "((gold_phy_tx_ctrl ^ gate_phy_tx_ctrl) & ~gold_phy_tx_eidle) == 0",
     },
     "m30": {"dsk_fit": "gold_dsk_done"},
+    "m98": {"rx_msg": "gold_rx_msg_valid"},
     "m95": {"m_rx_data": "gold_m_rx_valid"},
     "m96": {"m_rx_data": "gold_m_rx_valid", "slot_busy": "rx_vc < NUM_VC"},
 }
@@ -45,6 +46,7 @@ QUALIFIED = {
 ASSUMED = {
     "m22": "assume (!after_reset || tx_lane_on == {`OLV_NUM_LANES{1'b0}});",
     "m96": "assume (!rx_write || rx_vc < NUM_VC);",
+    "m98": "assume (!after_reset || !flit_partial);",
 }
 DRIVEN = """
   wire [`OLV_NUM_LANES*LANE_W-1:0] driven_data;
