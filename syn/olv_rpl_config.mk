@@ -34,7 +34,8 @@ export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -corner_avoidan
 # The reset is timed from clock tree synthesis on, once it is buffered.
 export PRE_CTS_TCL = $(LAYOUT_DIR)layout_cts.tcl
 
-export NUM_CORES = 4
+# threads a step, four unless NUM_CORES is set on the make command line
+export NUM_CORES ?= 4
 
 # slack per corner, unrouted nets and macros, for the sign-off summary
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)layout_signoff.tcl
