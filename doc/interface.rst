@@ -514,14 +514,16 @@ entries and does not wake a link in L1.
 
 Clearing ``ENABLE`` takes the port to DISABLED at once from any state. From
 the cycle after the write's access phase ``ll_link_up`` and ``s_tx_ready`` are
-low, and every lane goes to electrical idle one cycle later. Flits in the
-receive assembly are dropped whole and reported, so no flit is first
-presented on ``m_rx`` later than two cycles after the access phase. A
-presented flit is not dropped. It stays presented, unchanged, in DISABLED
-and in any later state, until ``m_rx_ready`` is high or ``rst_n`` is low.
-A flit presented on the transmit side stays presented and is not taken. A
-flit of which only some slots went out is sent again whole, from chunk 0,
-after the next training.
+low, and every lane goes to electrical idle one cycle later. A received
+flit whose last chunk enters the receive assembly by the cycle after the
+access phase is handled as usual, so it is presented two cycles after the
+access phase at the latest, or dropped if a chunk of it arrived during a
+hold. Every flit still in the assembly after that cycle is dropped whole
+and reported. A presented flit is not dropped. It stays presented,
+unchanged, in DISABLED and in any later state, until ``m_rx_ready`` is high
+or ``rst_n`` is low. A flit presented on the transmit side stays presented
+and is not taken. A flit of which only some slots went out is sent again
+whole, from chunk 0, after the next training.
 
 Reset
 -----
