@@ -349,6 +349,10 @@ class FlitSink:
     def hold(self, cycles):
         self.hold_left = cycles
 
+    def release(self):
+        """m_rx_ready high again from the next cycle."""
+        self.hold_left = 0
+
     def drive(self):
         if self.hold_left > 0:
             self.hold_left -= 1

@@ -1,6 +1,7 @@
 """Random state changes at both ports of a pair under random traffic and receive holds."""
 
 import os
+import random
 
 import cocotb
 
@@ -33,6 +34,7 @@ from olv_flows import (
     negotiation_bound,
     settle_and_compare,
 )
+from olv_hold import HoldModel, describe_drops
 from olv_link import CheckError
 from test_disable import EnableClear, PartialFlit
 
@@ -217,15 +219,19 @@ class LinkWatch:
 
 
 class Soak:
-    def __init__(self, bench, model):
+    def __init__(self, bench, model, hold_models=False):
         self.bench = bench
         self.model = model
         self.rng = bench.rng
         self.enabled = {"A": True, "B": True}
-        # A receive hold over an ENABLE clear drops the held flit, a listed
-        # known issue with its own test, so the soak keeps the two apart.
-        self.hold_until = {"A": 0, "B": 0}
-        self.clear_at = {"A": [], "B": []}
+        self.holds_until = 0
+        # Holds placed on purpose at an ENABLE clear or a retraining request
+        # draw from their own generator, so the episodes a seed gives are
+        # otherwise drawn as before.
+        self.overlap_rng = random.Random(bench.seed * 7919 + 17)
+        self.hold_models = {}
+        if hold_models:
+            self.hold_models = {port.name: HoldModel(bench, port) for port in bench.ports}
         self.values = {port.name: self.current_timers() for port in bench.ports}
         self.old_values = dict(self.values)
         self.expected_retrains = {"A": 0, "B": 0}
@@ -269,8 +275,8 @@ class Soak:
             return 0
         return (1 << LANES_OF_WIDTH[width]) - 1
 
-    def count(self, name):
-        self.counts[name] = self.counts.get(name, 0) + 1
+    def count(self, name, amount=1):
+        self.counts[name] = self.counts.get(name, 0) + amount
 
     # stimulus placed on a cycle
 
@@ -322,13 +328,32 @@ class Soak:
             port.source.set_rate(self.rng.choice([0.0, 0.02, 0.1, 0.3, 0.6, 0.9, 1.0]))
 
     def hold_at(self, port, cycle, length):
-        """A receive hold of length cycles from cycle, unless it meets a planned ENABLE clear of the port."""
-        if any(cycle - 2 <= clear <= cycle + length + 2 for clear in self.clear_at[port.name]):
-            self.count("hold_skipped_at_clear")
-            return False
+        """A receive hold of length cycles from cycle."""
         self.bench.at(cycle, lambda: self.bench.hold_rx(port, length))
-        self.hold_until[port.name] = max(self.hold_until[port.name], cycle + length)
+        self.holds_until = max(self.holds_until, cycle + length)
         return True
+
+    def overlap_hold(self, port, cycle, kind):
+        """Now and then a hold at port around cycle.
+
+        At a clear the hold starts up to 8 cycles before the access phase or
+        in the cycle after it, and lasts past that cycle, so a flit presented
+        then is held into DISABLED. At a retraining request it starts up to
+        8 cycles before or after the request.
+        """
+        rng = self.overlap_rng
+        if rng.random() < 0.3:
+            return
+        if kind == "clear":
+            start = max(self.bench.cycle + 2, cycle + rng.randint(-8, 1))
+            length = cycle + 2 - start + rng.randint(0, 40)
+        else:
+            start = max(self.bench.cycle + 2, cycle + rng.randint(-8, 8))
+            length = rng.randint(2, 40)
+        self.hold_at(port, start, length)
+        self.count("hold_at_" + kind)
+        self.bench.log.info("port %s holds m_rx_ready low for %d cycles from cycle %d, at the %s in cycle %d",
+                            port.name, length, start, kind, cycle)
 
     def background_holds(self, until):
         """Short random receive holds at either port."""
@@ -347,6 +372,7 @@ class Soak:
         """One or two events at random points, then the return to L0 and the checks."""
         bench = self.bench
         rng = self.rng
+        window = bench.cycle
         self.traffic()
         self.old_values = {name: dict(values) for name, values in self.values.items()}
         before = await self.read_retrains()
@@ -399,10 +425,6 @@ class Soak:
             else:
                 offset = rng.randint(0, 120)
             plan.append([max(base + offset, bench.cycle + 3), name, port])
-        # an ENABLE clear waits for the holds already placed at its port
-        for entry in plan:
-            if entry[1] == "enable":
-                entry[0] = max(entry[0], self.hold_until[entry[2].name] + 3)
         plan.sort(key=lambda entry: entry[0])
 
         # two APB writes at one port must not overlap on its pins
@@ -413,10 +435,6 @@ class Soak:
                 if name in last_write and entry[0] < last_write[name] + 3:
                     entry[0] = last_write[name] + 3
                 last_write[name] = entry[0]
-        self.clear_at = {"A": [], "B": []}
-        for cycle, name, port in plan:
-            if name == "enable":
-                self.clear_at[port.name].append(cycle)
 
         # CNT_RETRAIN counts per port, and the directions (by sender) that may lose flits
         enable_clear = None
@@ -429,11 +447,14 @@ class Soak:
         disabled = None
         apb_until = bench.cycle
         bound = 0
+        # senders whose flits the receiver loses to a fault, which the hold model does not cover
+        unmodeled = {exit_port.name} if exit_port is not None else set()
         for cycle, name, port in plan:
             self.count(name)
             if name == "retrain":
                 how = rng.choice(["pin", "cmd"])
                 self.retrain_at(port, cycle, how)
+                self.overlap_hold(self.overlap_rng.choice(bench.ports), cycle, "retrain")
                 for each in ("A", "B"):
                     fewest[each] = max(fewest[each], 1)
                     most[each] += 1
@@ -447,6 +468,7 @@ class Soak:
                         fewest[each] = 1
                     most[each] += 2
                 fault[port.name] = True
+                unmodeled.add(port.name)
                 bound += cycles + self.entry_slack() + self.train_bound()
                 bench.log.info("%s: lane %d from port %s lost for %d cycles from cycle %d", label, lane,
                                port.name, cycles, cycle)
@@ -456,6 +478,10 @@ class Soak:
                 enable_clear = EnableClear(bench, port, self.partial[port.name], label)
                 enable_clear.schedule(cycle)
                 bench.at(cycle + 1, lambda name=port.name: self.enabled.__setitem__(name, False))
+                if self.hold_models:
+                    self.hold_models[port.name].note_clear(cycle)
+                self.overlap_hold(port, cycle, "clear")
+                unmodeled.add(port.name)
                 for each in ("A", "B"):
                     fewest[each] = max(fewest[each], 1)
                     most[each] += 3
@@ -543,6 +569,36 @@ class Soak:
             port.scoreboard.drops_allowed = False
             port.scoreboard.exact = True
         self.old_values = {name: dict(values) for name, values in self.values.items()}
+        await self.check_holds(window, unmodeled, label)
+
+    async def check_holds(self, window, unmodeled, label):
+        """Each receive direction of the episode against the hold model, once every hold has ended."""
+        bench = self.bench
+        await bench.wait_until(lambda: bench.cycle > self.holds_until + 16, self.holds_until + 100 - bench.cycle,
+                               "%s: receive holds over" % label)
+        if not self.hold_models:
+            return
+        for port in bench.ports:
+            holds = self.hold_models[port.name]
+            if port.peer.name in unmodeled:
+                self.count("hold_model_not_run_after_fault")
+                holds.forget(bench.cycle - 100)
+                continue
+            result = holds.evaluate(window, bench.cycle)
+            clears = [cycle for cycle in holds.clears if cycle >= window]
+            for access in clears:
+                if result.held_at(access + 1):
+                    self.count("held_at_clear")
+            for seq, first, last in result.held:
+                if any(not holds.link.get(cycle, 1) for cycle in range(first, last + 1)):
+                    self.count("held_with_link_low")
+            self.count("hold_model_drops", len(result.drops))
+            self.count("hold_model_undecided", result.undecided)
+            if result.problems:
+                raise CheckError("%s: port %s receive side: %s (held %s, dropped %s)"
+                                 % (label, port.name, "; ".join(result.problems[:6]), result.held,
+                                    describe_drops(result.drops)))
+            holds.forget(bench.cycle - 100)
 
     async def compare(self, label):
         """STATUS and ll_link_up against the model, the width-change result only where it is known."""
@@ -724,7 +780,7 @@ async def random_state_changes(dut):
     # fewer at LANE_W 320, whose cycles take longer, to keep the run near a minute
     episodes = int(os.environ.get("OLV_SOAK_EPISODES", "0")) or (60 if bench.lane_w <= 40 else 20)
     await bring_up(bench, model, l0s=False)
-    soak = Soak(bench, model)
+    soak = Soak(bench, model, hold_models=True)
     for port in bench.ports:
         if l0s_possible(bench, port):
             await bench.set_ctrl(port, port.ctrl | CTRL_L0S_EN)
