@@ -81,7 +81,25 @@ that a held receive flit stays unchanged. A cycle watchdog fails a test
 after 20,000 cycles without any change at the ports.
 
 A held receive flit counts as delivered from its first cycle on
-``m_rx_data``, so the drops of a hold follow it in order. A drop report may
+``m_rx_data``, so the drops of a hold follow it in order.
+
+The tests of a hold over an ``ENABLE`` clear and the soak also run a receive
+hold model of each port. A slot enters the receive assembly a fixed number
+of cycles after the sender put it on lane 0, as long as the receiver keeps
+its alignment, and the model takes that latency from the flits the port
+presents, separately for each training, width and L0s exit of the sender.
+From it and ``m_rx_ready`` the model predicts ``m_rx_valid`` and
+``m_rx_data`` in every cycle, and each drop with the cycle it happens in.
+Each ``ll_rx_drop`` pulse must come no earlier than its drop and at most 4
+cycles later. After a clear the model takes the slot of the cycle after
+the access phase as the last one. A flit with a slot taken that was not
+presented by then is dropped and reported, and a flit with none is lost
+without a report. The specification does not fix that cycle, and we chose
+it because a flit with a slot entering then while a flit is held has a
+chunk arriving during the hold, which Ports reports. Where no flit of a
+training was presented, the model tries every latency within 4 cycles of
+those it has seen, and the directed tests fail when that leaves a drop
+undecided. A drop report may
 come up to 8 cycles after the delivery of the next flit, since the
 specification does not order the two. Every test in the table below, other
 than those of ``test_cov_l1`` and ``test_cov_cfg``, ends by reading
@@ -530,8 +548,17 @@ Tests
        the trainings the events give and ``STATUS`` as the model predicts.
        Where both ends are in LINK_DOWN after ``ENABLE`` was set again, which
        the edge rule of LINK_DOWN allows, ``CMD.RETRAIN`` brings them back.
-       No receive hold is placed over an ``ENABLE`` clear of its port,
-       which ``test_disable_hold`` covers.
+       Holds may overlap any event, and seven in ten ``ENABLE`` clears and
+       retraining requests get a hold of their own around them, so a flit
+       is held into DISABLED or with ``ll_link_up`` low. After each episode
+       the receive hold model checks ``m_rx_valid``, ``m_rx_data`` and
+       ``ll_rx_drop`` of each port in every cycle of it, unless the port's
+       peer was the one disabled, lost a lane or left L0s with an event
+       around the exit. Seed 14 is known, because a flit completes there in
+       the cycle after the access phase of a clear, the case of
+       ``test_disable_edge``. Seed 31 is known, because after a clear of
+       port A during its L0s exit the scoreboard of B to A finds a flit lost
+       without a report outside any fault window.
    * -
      - ``flit_in_progress_at_training_entry``
      - Twelve trainings requested at port A at x8, x4 and x2 under full
@@ -539,11 +566,44 @@ Tests
        ``ll_link_up`` low only to complete the one in progress, and every
        flit must be delivered once and in order with no drop.
    * - ``test_disable_hold``
+     - ``held_flit_in_requested_training``
+     - At x8, x4 and x2 under full traffic from A, port B retrains by
+       ``CMD.RETRAIN`` (four cases) or ``ll_retrain_req`` (two), keeps
+       delivering A's flits with ``ll_link_up`` low and holds one of them,
+       and B's ``ENABLE`` is cleared while it is held. The hold starts 3, 2,
+       1 or 0 cycles before the write's access phase or in the cycle after
+       it, and the write lands on the cycle a flit's last slot enters B's
+       assembly. The held flit must stay on ``m_rx`` unchanged until
+       ``m_rx_ready`` rises and is not reported. Every later flit with a
+       slot entering during the hold is reported once, and the ``CNT_DROP``
+       increase must match.
+   * -
      - ``held_flit_at_enable_clear``
-     - ``ENABLE`` cleared at port A in the middle of a 12-cycle receive
-       hold, eight times, where the held flit must stay on ``m_rx_data``
-       until ``m_rx_ready`` is high (Ports). Its runs are listed as known,
-       because the port drops and reports the held flit.
+     - The same in L0, with a 16-cycle hold that starts 3, 6 or 9 cycles
+       before the access phase.
+   * -
+     - ``held_flit_through_training``
+     - ``ENABLE`` is set again 40 or 80 cycles after the clear while the
+       flit is still held, once in L0 and once in a requested training.
+       The hold lasts until 40 cycles after A sends at its width again.
+       The held flit must stay presented through the training and be taken
+       before any later flit, and every flit of the new training that
+       enters B's assembly during the hold must be dropped and reported.
+   * -
+     - ``hold_at_clear_edges``
+     - In L0 the hold starts in the access phase or in the cycle after it,
+       with the write on a flit's last slot, so that flit is presented in
+       the cycle after the access phase and held. At x4 and x2 the write
+       also lands on a flit's first slot with the hold from the access
+       phase.
+   * - ``test_disable_edge``
+     - ``flit_completed_after_clear``
+     - At x8, x4 and x2 a flit's last slot enters B's assembly in the cycle
+       after the access phase, with no flit held then. B's layer keeps
+       ``m_rx_ready`` high, or holds it from the cycle after. The flit must
+       not be presented and must be dropped and reported. Its runs are
+       known: the port presents the flit one cycle later and reports no
+       drop.
 
 Most runs use ``LANE_W`` 40. Every shipped build also runs
 ``test_x8_traffic`` at ``LANE_W`` 320.
