@@ -68,9 +68,10 @@ class HoldModel:
     a presented flit stays until m_rx_ready is high, and a flit with a slot
     entering while the presented flit is held is dropped and reported when
     it completes. After an ENABLE clear, the slot of the cycle after the
-    access phase is the last one taken. Every flit with a slot taken that
-    was not presented by then is dropped whole and reported, and a flit with
-    none is lost without a report.
+    access phase is the last one taken, and a flit it completes is handled
+    as usual. Every flit with a slot taken but not completed by then is
+    dropped whole and reported, and a flit with none is lost without a
+    report.
     """
 
     def __init__(self, bench, receiver):
@@ -234,8 +235,8 @@ class HoldModel:
         # A clear cuts off every epoch of the sender up to its next rise of
         # ll_link_up, which can come only after the receiver trained again.
         # The assembly still takes the slot of the cycle after the access
-        # phase, since a chunk of it has arrived by then, but can't present
-        # a flit it completes there.
+        # phase, and a flit that slot completes is presented or dropped for
+        # a hold as in any other cycle.
         clears = []
         for access in self.clears:
             if start <= access <= end:
@@ -244,7 +245,7 @@ class HoldModel:
 
         def cut(send, latency):
             for boundary, epoch in clears:
-                if send.epoch <= epoch and send.last + latency - 1 >= boundary:
+                if send.epoch <= epoch and send.last + latency - 1 > boundary:
                     return boundary
             return None
 
@@ -261,8 +262,8 @@ class HoldModel:
                 entry = slot_cycle + latency - 1
                 if boundary is None or entry <= boundary:
                     entries.setdefault(entry, []).append(send)
-            if boundary is None or send.last + latency - 1 == boundary:
-                completions.setdefault(send.last + latency - 1, []).append((send, boundary is not None))
+            if boundary is None:
+                completions.setdefault(send.last + latency - 1, []).append(send)
             elif send.cycles[0] + latency - 1 <= boundary:
                 flushes.setdefault(boundary + 1, []).append(send)
             else:
@@ -298,11 +299,9 @@ class HoldModel:
                 if held:
                     marked.add(id(send))
             incoming = None
-            for send, blocked in completions.get(cycle, []):
+            for send in completions.get(cycle, []):
                 if id(send) in marked:
                     expected_at.setdefault(cycle, []).append((send.seq, "hold"))
-                elif blocked:
-                    expected_at.setdefault(cycle, []).append((send.seq, "clear"))
                 else:
                     incoming = send.seq
             for send in flushes.get(cycle, []):

@@ -36,6 +36,18 @@ class HoldPlan:
         return self.lead >= 0 or (self.lead == -1 and self.phase == "last")
 
 
+class CaseResult:
+    """One case as run: the access phase, the flit of A whose slot set it, the model's result and the drop counts."""
+
+    def __init__(self, label, access, seq, result, count, pulses):
+        self.label = label
+        self.access = access
+        self.seq = seq
+        self.result = result
+        self.count = count
+        self.pulses = pulses
+
+
 class HoldCases:
     def __init__(self, bench, model, width, hold_drops=True):
         self.bench = bench
@@ -80,7 +92,7 @@ class HoldCases:
         slots = (8 // LANES_OF_WIDTH[self.width])
         wanted = 0 if plan.phase == "first" else slots - 1
         shift = 2 if plan.phase == "after" else 1
-        state = {"clear": None, "access": None, "hold": None}
+        state = {"clear": None, "access": None, "hold": None, "seq": None}
         latency = holds.current_latency(1)
 
         def start_hold():
@@ -116,7 +128,7 @@ class HoldCases:
             clear.schedule(access)
             holds.note_clear(access)
             bench.at(access + 1, lambda: soak.enabled.__setitem__("B", False))
-            state.update(clear=clear, access=access, hold=hold)
+            state.update(clear=clear, access=access, hold=hold, seq=seen[1])
 
         bench.hooks.append(place)
         await bench.wait_until(lambda: state["access"] is not None, 400, "%s: a slot of port A to place the write on"
@@ -205,6 +217,7 @@ class HoldCases:
 
         for port in bench.ports:
             port.scoreboard.drops_allowed = False
+        return CaseResult(label, access, state["seq"], result, value, pulses)
 
     async def finish(self):
         bench = self.bench
