@@ -93,6 +93,7 @@ class HoldModel:
         self.latency = {}
         self.presented_count = {}
         self.clears = []
+        self.enables = []
         self.rises = []
         self.bench_errors = []
         bench.hooks.append(self.watch)
@@ -189,6 +190,10 @@ class HoldModel:
         """An ENABLE clear of the receiver with its access phase in this cycle."""
         self.clears.append(access)
 
+    def note_enable(self, cycle):
+        """ENABLE of the receiver set again, by this cycle at the latest."""
+        self.enables.append(cycle)
+
     def forget(self, before):
         """Drops the records of cycles before this one, once they are checked."""
         for table in (self.rx, self.link, self.epochs):
@@ -199,6 +204,7 @@ class HoldModel:
         self.open_send = {seq: send for seq, send in self.open_send.items() if id(send) in kept}
         self.first_seen = {seq: cycle for seq, cycle in self.first_seen.items() if cycle >= before}
         self.clears = [access for access in self.clears if access >= before]
+        self.enables = [cycle for cycle in self.enables if cycle >= before]
 
     # checking
 
@@ -233,19 +239,23 @@ class HoldModel:
         sends = [send for send in sends if send.complete]
 
         # A clear cuts off every epoch of the sender up to its next rise of
-        # ll_link_up, which can come only after the receiver trained again.
-        # The assembly still takes the slot of the cycle after the access
+        # ll_link_up, and every flit that left the sender before ENABLE was
+        # set again. The sender can rise while the receiver is disabled when
+        # the clear lands in a training, after the receiver's TRAIN reached
+        # it. The assembly still takes the slot of the cycle after the access
         # phase, and a flit that slot completes is presented or dropped for
         # a hold as in any other cycle.
         clears = []
         for access in self.clears:
             if start <= access <= end:
                 later = [epoch for cycle, epoch in self.rises if cycle > access]
-                clears.append((access + 1, later[0] - 1 if later else self.epoch))
+                enabled = [cycle for cycle in self.enables if cycle > access]
+                clears.append((access + 1, later[0] - 1 if later else self.epoch,
+                               enabled[0] if enabled else end + 1))
 
         def cut(send, latency):
-            for boundary, epoch in clears:
-                if send.epoch <= epoch and send.last + latency - 1 > boundary:
+            for boundary, epoch, enabled in clears:
+                if send.last + latency - 1 > boundary and (send.epoch <= epoch or send.cycles[0] <= enabled):
                     return boundary
             return None
 

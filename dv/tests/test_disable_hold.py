@@ -154,6 +154,7 @@ class HoldCases:
         soak.enabled["B"] = True
         await soak.return_from_disable(clear, (b, access, off), label)
         enabled = bench.cycle
+        holds.note_enable(enabled)
         try:
             await soak.wait_quiet(bench.cycle, 2 * soak.train_bound() + soak.entry_slack(), label)
         except CheckError as error:

@@ -635,6 +635,8 @@ class Soak:
         self.model.ports[port.name].width_result = result
         self.model.set_target(port.name, target)
         await bench.enable(port)
+        if port.name in self.hold_models:
+            self.hold_models[port.name].note_enable(bench.cycle)
         self.enabled[port.name] = True
         self.model.enable(port.name)
 
