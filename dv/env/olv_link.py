@@ -43,7 +43,8 @@ class FlitScoreboard:
     Every flit is delivered once, in order and whole. A flit that is missing
     is either matched by one ll_rx_drop pulse, in order with the deliveries,
     or was sent in a fault window: from before the receiver's ll_link_up fell
-    in a fault training up to the cycle the transmitter left L0 after it.
+    in a fault training up to the cycle the transmitter left L0 after it,
+    together with the flit in progress that the transmitter completes then.
     Only a flit of which a chunk reached the receiver on a locked lane may be
     reported, and with exact set every such flit that is missing must be.
     Tests open a fault episode with drops_allowed; a receive hold only
@@ -68,6 +69,7 @@ class FlitScoreboard:
         self.windows = []
         self.tx_up = False
         self.tx_fall = None
+        self.in_progress_open = False
         # chunk value to flit, for the flits not yet delivered
         self.chunk_owner = {}
         self.arrived = set()
@@ -86,6 +88,13 @@ class FlitScoreboard:
             self.trace("%s sent %d" % (self.name, seq))
         self.sent.append((seq, cycle))
         self.sent_total += 1
+        # The transmitter may take the flit in progress with ll_link_up low,
+        # a few cycles after its fall, and it goes the way of the flits before.
+        if self.in_progress_open:
+            self.in_progress_open = False
+            for window in self.windows:
+                if window.tx_end == self.tx_fall:
+                    window.tx_end = cycle
         flit = self.codec.make(seq)
         for index in range(NUM_LANES):
             self.chunk_owner[self.codec.chunk(flit, index)] = seq
@@ -116,6 +125,7 @@ class FlitScoreboard:
     def on_tx_link(self, up, cycle):
         """ll_link_up of the transmitting port changed."""
         self.tx_up = bool(up)
+        self.in_progress_open = not up
         if up:
             return
         self.tx_fall = cycle

@@ -194,6 +194,45 @@ def test_scoreboard_silent_loss_after_window_fails():
         board.tick(200)
 
 
+def test_scoreboard_window_covers_flit_in_progress():
+    # flit 2 is taken after the transmitter's fall, as the flit in progress, and lost with the others
+    codec = FlitCodec(40, "s")
+    board = FlitScoreboard("s", codec)
+    board.drops_allowed = True
+    board.on_tx_link(1, 0)
+    board.on_sent(0, 10)
+    board.on_sent(1, 11)
+    board.on_rx_link(0, 12)
+    board.on_tx_link(0, 15)
+    board.on_sent(2, 17)
+    board.on_tx_link(1, 100)
+    board.on_rx_link(1, 100)
+    board.on_sent(3, 101)
+    board.on_delivered(codec.make(3), 110)
+    board.tick(200)
+    board.final_check()
+    assert board.silent_total == 3
+
+
+def test_scoreboard_window_covers_one_flit_after_fall():
+    # a second flit taken with ll_link_up low is in no window
+    codec = FlitCodec(40, "s")
+    board = FlitScoreboard("s", codec)
+    board.drops_allowed = True
+    board.on_tx_link(1, 0)
+    board.on_sent(0, 10)
+    board.on_rx_link(0, 12)
+    board.on_tx_link(0, 15)
+    board.on_sent(1, 17)
+    board.on_sent(2, 19)
+    board.on_tx_link(1, 100)
+    board.on_rx_link(1, 100)
+    board.on_sent(3, 101)
+    board.on_delivered(codec.make(3), 110)
+    with pytest.raises(CheckError):
+        board.tick(200)
+
+
 def test_scoreboard_silent_loss_without_fault_fails():
     # the receiver trains, but the test declared no fault
     codec, board = _board(4, fault=False)
