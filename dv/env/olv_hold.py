@@ -37,6 +37,7 @@ class HoldResult:
         self.problems = []
         self.drops = []
         self.silent = []
+        self.beyond = []
         self.held = []
         self.undecided = 0
         self.expected_drops = 0
@@ -332,15 +333,24 @@ class HoldModel:
             if send.epoch in known or send.last + high - 1 < start or send.last + low - 1 > end:
                 continue
             outcomes = set()
+            late = False
             for latency in range(max(1, low), high + 1):
                 boundary = cut(send, latency)
                 if boundary is not None:
                     outcomes.add("clear" if send.cycles[0] + latency - 1 <= boundary else "silent")
+                elif send.last + latency - 1 >= end:
+                    # it would complete at the end of the window or later, past what we recorded
+                    late = True
+                    continue
                 elif any(holds.get(slot_cycle + latency - 1, False) for slot_cycle in send.cycles):
                     outcomes.add("hold")
                 else:
                     outcomes.add("presented")
-            if outcomes == {"silent"}:
+            if late and outcomes <= {"presented", "silent"}:
+                result.beyond.append(send.seq)
+            elif late:
+                result.undecided += 1
+            elif outcomes == {"silent"}:
                 result.silent.append(send.seq)
             elif outcomes <= {"clear", "hold"}:
                 extra += 1
