@@ -55,10 +55,13 @@ initial state of the design's flops.
        the receiving port's ``ll_link_up`` falls while the test has declared
        a fault on that direction, and it covers every flit not yet delivered
        then and every flit the transmitter takes until its own
-       ``ll_link_up`` falls. Any other missing flit fails the run. A report
-       must match a missing flit of which a chunk was received, that is,
-       whose data word reached the receiver on a locked lane, so a report
-       for a flit sent while no receive lane was locked fails. Drop reports
+       ``ll_link_up`` falls, together with the first flit it takes after
+       that fall (the flit in progress, which it may complete by the
+       interface specification, Ports). Any
+       other missing flit fails the run. A report must match a missing
+       flit of which a chunk was received, that is, whose data word reached
+       the receiver on a locked lane, so a report for a flit sent while no
+       receive lane was locked fails. Drop reports
        are accepted only while a test allows them (a fault or a receive
        hold).
        Across a reset of one port, flits in flight at the reset may be lost
@@ -92,16 +95,19 @@ From it and ``m_rx_ready`` the model predicts ``m_rx_valid`` and
 ``m_rx_data`` in every cycle, and each drop with the cycle it happens in.
 Each ``ll_rx_drop`` pulse must come no earlier than its drop and at most 4
 cycles later. After a clear the model takes the slot of the cycle after
-the access phase as the last one. A flit with a slot taken that was not
-presented by then is dropped and reported, and a flit with none is lost
-without a report. The specification does not fix that cycle, and we chose
-it because a flit with a slot entering then while a flit is held has a
-chunk arriving during the hold, which Ports reports. Where no flit of a
-training was presented, the model tries every latency within 4 cycles of
-those it has seen, and the directed tests fail when that leaves a drop
-undecided. A drop report may
-come up to 8 cycles after the delivery of the next flit, since the
-specification does not order the two. Every test in the table below, other
+the access phase as the last one (interface specification, Registers).
+A flit that slot
+completes is presented in the next cycle, or dropped and reported when a
+slot of it entered during a hold. A flit with a slot taken but not
+complete by then is dropped and reported, and a flit with none is lost
+without a report, as is every flit the sender sends before ``ENABLE`` is
+set again. Where no flit of a training was presented, the model tries
+every latency within 4 cycles of those it has seen, and the directed
+tests fail when that leaves a drop undecided. Such a flit that can
+complete only at the end of the window or later gets no verdict from the
+model, and only the scoreboard checks it. A drop report may come up to 8
+cycles after the delivery of the next flit, since the specification does
+not order the two. Every test in the table below, other
 than those of ``test_cov_l1`` and ``test_cov_cfg``, ends by reading
 ``CNT_DROP`` at both ports, and each must equal the ``ll_rx_drop`` pulses
 that port gave since its reset.
@@ -554,11 +560,17 @@ Tests
        the receive hold model checks ``m_rx_valid``, ``m_rx_data`` and
        ``ll_rx_drop`` of each port in every cycle of it, unless the port's
        peer was the one disabled, lost a lane or left L0s with an event
-       around the exit. Seed 14 is known, because a flit completes there in
-       the cycle after the access phase of a clear, the case of
-       ``test_disable_edge``. Seed 31 is known, because after a clear of
-       port A during its L0s exit the scoreboard of B to A finds a flit lost
-       without a report outside any fault window.
+       around the exit. Seed 209 ends an episode just after a flit
+       of B that woke B's transmitter from L0s, which the hold model must
+       leave undecided. ``no_x2`` seeds 3, 5 and 204 are known. After a
+       clear during an L0s exit, one direction comes back at x4 where the
+       model expects x8: B to A after a clear of port B (episode 53 of seed
+       3 and episode 34 of seed 5), and A to B after a clear of port A
+       (episode 35 of seed 204). ``no_l0s`` seed 202 is known. In its L1
+       episode from cycle 46592 the two L1REQs cross, port B (``TIE_BREAK``
+       1) sends both L1REQ and L1ACK, neither end sends EIDLE, both return
+       to L0 after ``L1_HS_TIMEOUT``, and L1 is not reached within the
+       episode's bound.
    * -
      - ``flit_in_progress_at_training_entry``
      - Twelve trainings requested at port A at x8, x4 and x2 under full
@@ -599,11 +611,13 @@ Tests
    * - ``test_disable_edge``
      - ``flit_completed_after_clear``
      - At x8, x4 and x2 a flit's last slot enters B's assembly in the cycle
-       after the access phase, with no flit held then. B's layer keeps
-       ``m_rx_ready`` high, or holds it from the cycle after. The flit must
-       not be presented and must be dropped and reported. Its runs are
-       known: the port presents the flit one cycle later and reports no
-       drop.
+       after the access phase. With no hold the flit must be presented two
+       cycles after the access phase, in DISABLED, and taken there, with no
+       ``ll_rx_drop`` pulse and no ``CNT_DROP`` increase. With a flit held
+       from 3 cycles before the access phase, the flit completes during the
+       hold and must be dropped and reported, with the ``CNT_DROP``
+       increase equal to the model's drops. The RTL before the hold mend
+       fails both cases.
 
 Most runs use ``LANE_W`` 40. Every shipped build also runs
 ``test_x8_traffic`` at ``LANE_W`` 320.
