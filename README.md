@@ -92,7 +92,8 @@ also runs as a concurrent assertion in every simulation.
   timer values can be programmed first.
 - The link layer must keep `m_rx_ready` high while the link is up. The
   receive direction can't be stalled, and a flit arriving during a hold is
-  dropped whole and reported.
+  dropped whole and reported. The held flit stays presented in every link
+  state, across an `ENABLE` clear too, until it is taken.
 - Flits of which no chunk was received can't be counted. The link layer
   must take every fall of `ll_link_up` with `ll_quiesce_req` low as a
   possible loss of flits in flight and rely on its replay (interface
@@ -109,9 +110,9 @@ make target named beside it.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
-| Default build, ASAP7 | under 30,000 cells | 27,140 cells, 8,996 flops | `make synth` |
-| Control units (regs, activity, power, width, retrain) | under 6,000 cells and 900 flops | 4,179 cells, 748 flops | `make synth` |
-| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +354 ps | `make synth` |
+| Default build, ASAP7 | under 30,000 cells | 27,136 cells, 8,994 flops | `make synth` |
+| Control units (regs, activity, power, width, retrain) | under 6,000 cells and 900 flops | 4,166 cells, 748 flops | `make synth` |
+| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +650 ps | `make synth` |
 | Downshift, `s_tx_ready` low beyond the flit in progress | 8 cycles | 2 cycles | `make test` |
 | Upshift, WACK at the receive lanes to the first new-width word | 16 cycles | 8 cycles | `make test` |
 | L0s exit, flit presented to its first word on the lanes | P0s exit latency + FTS count + 8 (36 and 37 cycles in the two runs) | 30 and 31 cycles | `make test` |
@@ -120,11 +121,11 @@ make target named beside it.
 | Branch coverage of `rtl/olv_lpm*.v` | 90 % | 98.6 % (420 of 426), lowest file `olv_lpm_power_l1.v` at 93.3 % | `make coverage` |
 | Cover points (checker `cover property` and testbench) | every one hit | 25 of 25 checker points and 13 of 13 testbench points hit, nothing excluded | `make coverage` |
 | Formal proofs | every one passes | 15 of 15 jobs pass: 9 unbounded proofs (PDR or k-induction) and 6 cover tasks | `make formal` |
-| Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 27 killed, 3 proved equivalent (m17, m22, m30), none waived; row m24 left the count because its line was rewritten, and m31 was drawn in its place | `make mutants` |
-| Setup WNS and TNS at WC, BC | 0 ps or more | +107.5 ps and 0 ps at WC, +267.7 ps and 0 ps at BC | `make pnr` |
-| Hold WNS at WC, BC | 0 ps or more | +15.0 ps at WC, +12.8 ps at BC | `make pnr` |
-| Routing | every net routed, no router DRC violation | 52,060 nets routed, none open, 0 violations | `make pnr` |
-| Die and cell area | none | die 270 x 270 um (72,900 um2), cells 6,340 um2 (9.0 % of the core) | `make pnr` |
+| Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent (m17, m22, m30, m98), none waived; rows m24 and m31 left the count because their lines were rewritten or removed, and m31 and m98 were drawn in their place | `make mutants` |
+| Setup WNS and TNS at WC, BC | 0 ps or more | +64.7 ps and 0 ps at WC, +241.8 ps and 0 ps at BC | `make pnr` |
+| Hold WNS at WC, BC | 0 ps or more | +18.1 ps at WC, +19.3 ps at BC | `make pnr` |
+| Routing | every net routed, no router DRC violation | 49,939 nets routed, none open, 0 violations | `make pnr` |
+| Die and cell area | none | die 270 x 270 um (72,900 um2), cells 6,180 um2 (8.8 % of the core) | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Gate-level pair test of the synthesized netlist | passes | passed | `make pnr` |
 | Every output of both ports, RTL against the synthesized netlist (`l0s_across_width_changes`, seed 3, full width) | equal in every cycle | equal in all 2,222 cycles, `m_rx_data` from the first flit | `make pnr` |
@@ -135,13 +136,13 @@ Synthesis per unit (`make synth`, ASAP7 RVT, slow corner):
 | Unit | Cells | Flops |
 |---|---|---|
 | Top (wiring and input buffers) | 1,149 | 0 |
-| Register file and counters (`olv_lpm_regs`) | 2,071 | 435 |
-| Activity monitor (`olv_lpm_activity`) | 326 | 47 |
-| Power-state controller (`olv_lpm_power`) | 810 | 118 |
-| Width negotiation (`olv_lpm_width`) | 586 | 85 |
-| Retraining (`olv_lpm_retrain`) | 386 | 63 |
-| Transmit path (`olv_lpm_tx`) | 1,885 | 13 |
-| Receive path (`olv_lpm_rx`) | 19,927 | 8,235 |
+| Register file and counters (`olv_lpm_regs`) | 2,056 | 435 |
+| Activity monitor (`olv_lpm_activity`) | 323 | 47 |
+| Power-state controller (`olv_lpm_power`) | 825 | 118 |
+| Width negotiation (`olv_lpm_width`) | 581 | 85 |
+| Retraining (`olv_lpm_retrain`) | 381 | 63 |
+| Transmit path (`olv_lpm_tx`) | 1,894 | 13 |
+| Receive path (`olv_lpm_rx`) | 19,927 | 8,233 |
 
 The latency figures are the worst case over the runs of `test_width` and
 `test_l0s` at `LANE_W` 320, as defined in the interface specification,
@@ -190,31 +191,32 @@ until 30 ps after it, the hold split of the same section. The other outputs
 give a capturing flop 20 ps of hold. The hold repair after global routing
 aims 20 ps above zero, because the routed wires move hold paths by a few ps.
 The worst setup path at WC runs from `phy_tx_pstate` to `s_tx_ready`
-(+107.5 ps), which the split leaves 1,050 ps for. The worst hold path is at
-BC, from a receive flit register to `m_rx_data`, which must hold for the
-layer's 30 ps (+12.8 ps).
+(+64.7 ps), which the split leaves 1,050 ps for. The worst hold paths run from
+`phy_rx_data` into a lane's receive entry (+18.1 ps at WC, +19.3 ps at BC).
+The flit register to `m_rx_data`, which must hold for the layer's 30 ps,
+has +21.2 ps at BC.
 
 ### Known issues
 
-None of these is a hang, and none but the first corrupts or loses a flit
-that the interface specification says is delivered.
+None of these is a hang, and none corrupts or loses a flit that the
+interface specification says is delivered.
 
-- When `ENABLE` is cleared while the link layer holds `m_rx_ready` low with
-  a flit presented, the port drops that flit and reports it on
-  `ll_rx_drop` and in `CNT_DROP`, and `m_rx_valid` falls while the flit is
-  held. The interface specification says a held flit stays presented until
-  `m_rx_ready` is high (Ports), and its rule for clearing `ENABLE`
-  (Registers) drops the flits in the receive assembly, which can be read to
-  include the held one. The runs of `test_disable_hold` check the first
-  rule and are marked known, and the random soak `test_soak` places no
-  receive hold over an `ENABLE` clear.
-- The `test_soak` runs of the build without x2 at seeds 3 and 5 are marked
-  known. After an episode that clears the `ENABLE` of one port during an
-  L0s exit, the pair is back in L0 with the direction from B to A at x4,
-  where the bench's model expects x8. Whether the design or the bench's
-  expectation is wrong has not been found yet. Of 30 further seeds of the
-  random soak on the same tree (27 of the default build, 3 of the build
-  without x2), all but seed 5 passed.
+- The `test_soak` runs of the build without x2 at seeds 3, 5 and 204 are
+  marked known. After an episode that clears the `ENABLE` of one port
+  during an L0s exit of the pair, the pair is back in L0 with one
+  direction at x4, where the bench's model expects x8. Whether the design
+  or the bench's expectation is wrong has not been found yet.
+- The `test_soak` run of the build without L0s at seed 202 is marked known.
+  Both ports reach L1 entry within a few cycles (`TIE_BREAK` 0 at A, 1 at
+  B). B receives A's L1REQ and then sends its own L1REQ as well as an
+  L1ACK, and A, seeing B's request after its own, answers it with an
+  L1ACK, so both ends wait as answering ends. Both return to L0 when
+  `L1_HS_TIMEOUT` expires, without training, and the pair is not in L1
+  within the bench's bound, which allows one entry. The interface
+  specification (L1, Answer) says a port that receives L1REQ before
+  sending its own answers it, so B should not have sent its L1REQ. This
+  looks like a fault of the power controller and has not been traced
+  further.
 - A flit lost to a fault is counted in `CNT_DROP` only when the receiver
   saw one of its chunks, and the count is exact only while one lane of the
   width stays locked and receives every flit that any lane receives.
@@ -238,7 +240,9 @@ that the interface specification says is delivered.
   one run compared output for output with the RTL
   (`l0s_across_width_changes`, 2,222 cycles at full width). A probe showed
   that the pair test misses a wrong gate that the equivalence check finds
-  (one AND gate of the power unit made an OR gate).
+  (one AND gate of the power unit made an OR gate). Neither run clears
+  `ENABLE` or holds `m_rx_ready`, so at gate level the receive hold rules
+  rest on the equivalence check.
 - The equivalence check compares the clock-gate cell on both sides, so it
   does not cover the clock-gate wrapper's behavioural model against the
   cell (`tools/README.rst`). The comparison in `make pnr` runs the wrapper
@@ -722,11 +726,11 @@ and mask in its issue stage (2,304 flops) and the per-tag state, which is
 Olivares-RPL over Olivares-LPM joined by name in `syn/olv_port.v`, with the
 RPL's RAMs as macros, and times the paths between the blocks against the
 split of the interface specifications. On the release RTL it gives
-150,520 cells without the 49 macros and 32,004 flops, with +92.6 ps of
-setup slack inside Olivares-MTL. Every boundary path of a block's own
-flops meets the split. `m_rx_ready` leaves Olivares-MTL by 1,157 ps against
-its 1,250 ps, and reaches the replay layer's receive RAM address with
-1,026 ps to spare.
+151,270 cells without the 49 macros and 32,012 flops, and misses setup by
+12.0 ps inside Olivares-MTL (see Known issues). Every boundary path of a
+block's own flops meets the split except `m_rx_ready`, which leaves
+Olivares-MTL by 1,297.5 ps against its 1,250 ps and reaches the replay
+layer's receive RAM address with 919 ps to spare.
 
 ### Known issues
 
@@ -766,11 +770,20 @@ the interface specification says is delivered, and none is a hang.
   `CNT_LATE_RESPONSE` only in runs without a flush or a reset, and does not
   check the response port's turn-taking or the completer's entry choice,
   which the units' benches and checkers do.
+- `make synth-port` misses setup by 12.0 ps at the hazard unit's conflict
+  register, on a path of 21 cells from the receive unit through the
+  completer with unbuffered nets of fanout 80 to 126. Synthesis's own
+  estimate of the layout meets it with 36 ps to spare, and the same
+  Olivares-MTL RTL met by 141.5 ps with the Olivares-LPM receive flit unit
+  before its last mend, so the figure moves with the rest of the netlist.
+  No change was tried, because the stacked port is not laid out.
+  `m_rx_ready` leaves Olivares-MTL from its own flops at 1,297.5 ps
+  against the split's 1,250 ps (1,324.9 ps before that mend).
 - In `make synth-port`, paths from `rst_n` through the gates that hold
   outputs low in reset reach the boundary after the split: `m_rx_ready` at
-  1,301 ps against 1,250, and three Olivares-LPM outputs to the replay
-  layer at 1,134 to 1,203 ps against 1,100. The reset is left untimed
-  until it is buffered in layout, and the stacked port is not laid out.
+  1,329 ps against 1,250. The Olivares-LPM outputs to the replay layer
+  meet their 1,100 ps on that path (1,034 and 1,085 ps). The reset is left
+  untimed until it is buffered in layout.
 - The stack bench sends no malformed flits, reaches no completion timeout
   and runs no RAM macro build. It treats a flush at either end as losing
   every payload still on the way in both directions, which holds because
