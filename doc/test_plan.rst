@@ -57,13 +57,12 @@ initial state of the design's flops.
        then and every flit the transmitter takes until its own
        ``ll_link_up`` falls, together with the first flit it takes after
        that fall (the flit in progress, which it may complete by the
-       interface specification, Ports). Any
-       other missing flit fails the run. A report must match a missing
-       flit of which a chunk was received, that is, whose data word reached
-       the receiver on a locked lane, so a report for a flit sent while no
-       receive lane was locked fails. Drop reports
-       are accepted only while a test allows them (a fault or a receive
-       hold).
+       interface specification, Ports). Any other missing flit fails the
+       run. A report must match a missing flit of which a chunk was
+       received, that is, whose data word reached the receiver on a locked
+       lane, so a report for a flit sent while no receive lane was locked
+       fails. Drop reports are accepted only while a test allows them (a
+       fault or a receive hold).
        Across a reset of one port, flits in flight at the reset may be lost
        without a report, but never duplicated or reordered.
    * - Reference model
@@ -95,13 +94,12 @@ From it and ``m_rx_ready`` the model predicts ``m_rx_valid`` and
 ``m_rx_data`` in every cycle, and each drop with the cycle it happens in.
 Each ``ll_rx_drop`` pulse must come no earlier than its drop and at most 4
 cycles later. After a clear the model takes the slot of the cycle after
-the access phase as the last one (interface specification, Registers).
-A flit that slot
-completes is presented in the next cycle, or dropped and reported when a
-slot of it entered during a hold. A flit with a slot taken but not
-complete by then is dropped and reported, and a flit with none is lost
-without a report, as is every flit the sender sends before ``ENABLE`` is
-set again. Where no flit of a training was presented, the model tries
+the access phase as the last one (interface specification, Registers). A
+flit that slot completes is presented in the next cycle, or dropped and
+reported when a slot of it entered during a hold. A flit with a slot taken
+but not complete by then is dropped and reported, and a flit with none is
+lost without a report, as is every flit the sender sends before ``ENABLE``
+is set again. Where no flit of a training was presented, the model tries
 every latency within 4 cycles of those it has seen, and the directed
 tests fail when that leaves a drop undecided. Such a flit that can
 complete only at the end of the window or later gets no verdict from the
@@ -616,8 +614,7 @@ Tests
        ``ll_rx_drop`` pulse and no ``CNT_DROP`` increase. With a flit held
        from 3 cycles before the access phase, the flit completes during the
        hold and must be dropped and reported, with the ``CNT_DROP``
-       increase equal to the model's drops. The RTL before the hold mend
-       fails both cases.
+       increase equal to the model's drops.
 
 Most runs use ``LANE_W`` 40. Every shipped build also runs
 ``test_x8_traffic`` at ``LANE_W`` 320.
