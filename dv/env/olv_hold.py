@@ -89,7 +89,6 @@ class HoldModel:
         self.last_slot = None
         self.rx = {}
         self.link = {}
-        self.epochs = {}
         self.first_seen = {}
         self.latency = {}
         self.presented_count = {}
@@ -121,7 +120,6 @@ class HoldModel:
                 self.lanes = lanes
                 self.idle_seen = False
             self.slot_sent(cycle, lanes)
-        self.epochs[cycle] = self.epoch
 
         receiver = self.receiver
         valid = int(receiver.signals.m_rx_valid.value)
@@ -197,7 +195,7 @@ class HoldModel:
 
     def forget(self, before):
         """Drops the records of cycles before this one, once they are checked."""
-        for table in (self.rx, self.link, self.epochs):
+        for table in (self.rx, self.link):
             for cycle in [cycle for cycle in table if cycle < before]:
                 del table[cycle]
         self.sends = [send for send in self.sends if send.cycles[0] is None or send.cycles[0] >= before - 64]

@@ -196,12 +196,7 @@ def test_scoreboard_silent_loss_after_window_fails():
 
 def test_scoreboard_window_covers_flit_in_progress():
     # flit 2 is taken after the transmitter's fall, as the flit in progress, and lost with the others
-    codec = FlitCodec(40, "s")
-    board = FlitScoreboard("s", codec)
-    board.drops_allowed = True
-    board.on_tx_link(1, 0)
-    board.on_sent(0, 10)
-    board.on_sent(1, 11)
+    codec, board = _board(2)
     board.on_rx_link(0, 12)
     board.on_tx_link(0, 15)
     board.on_sent(2, 17)
@@ -216,11 +211,7 @@ def test_scoreboard_window_covers_flit_in_progress():
 
 def test_scoreboard_window_covers_one_flit_after_fall():
     # a second flit taken with ll_link_up low is in no window
-    codec = FlitCodec(40, "s")
-    board = FlitScoreboard("s", codec)
-    board.drops_allowed = True
-    board.on_tx_link(1, 0)
-    board.on_sent(0, 10)
+    codec, board = _board(1)
     board.on_rx_link(0, 12)
     board.on_tx_link(0, 15)
     board.on_sent(1, 17)

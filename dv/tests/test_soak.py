@@ -331,7 +331,6 @@ class Soak:
         """A receive hold of length cycles from cycle."""
         self.bench.at(cycle, lambda: self.bench.hold_rx(port, length))
         self.holds_until = max(self.holds_until, cycle + length)
-        return True
 
     def overlap_hold(self, port, cycle, kind):
         """Now and then a hold at port around cycle.
@@ -500,9 +499,9 @@ class Soak:
                 bench.log.info("%s: port %s target %d in cycle %d", label, port.name, width, cycle)
             elif name == "hold":
                 length = rng.randint(1, 40)
-                if self.hold_at(port, cycle, length):
-                    bench.log.info("%s: port %s holds m_rx_ready low for %d cycles from cycle %d", label,
-                                   port.name, length, cycle)
+                self.hold_at(port, cycle, length)
+                bench.log.info("%s: port %s holds m_rx_ready low for %d cycles from cycle %d", label,
+                               port.name, length, cycle)
             apb_until = max(apb_until, cycle + 3)
 
         # the scoreboard's rules for this episode, by sender
