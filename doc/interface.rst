@@ -958,14 +958,16 @@ the acknowledgement does not come within ``L1_HS_TIMEOUT`` cycles, it
 answers L1NAK (reason 3) and returns to L0. A port in any state other than
 L0 and L1_ENTRY ignores L1REQ.
 
-A port in L1_ENTRY that receives L1REQ before sending its own L1REQ
-answers it as above, since it is already quiescing. A port that receives
-L1REQ after sending its own (crossed requests) compares tie-breaks. The
-port with ``TIE_BREAK`` 1 ignores the peer's request and keeps waiting for
-its answer. The port with ``TIE_BREAK`` 0 drops its own request and answers
-L1ACK, as it is already quiesced. If the two values are equal, which is a
-configuration error, the receiving port answers L1NAK (reason 4) and
-abandons its own request, so both ends return to L0.
+A port in L1_ENTRY that receives L1REQ before sending its own L1REQ answers
+it as above, since it is already quiescing. A port that receives L1REQ after
+sending its own (crossed requests) compares tie-breaks. An L1REQ or a WREQ
+received in the cycle the port's own L1REQ is granted is taken as received
+after it, so such an L1REQ counts as crossed. The port with ``TIE_BREAK`` 1
+ignores the peer's request and keeps waiting for its answer. The port with
+``TIE_BREAK`` 0 drops its own request and answers L1ACK, as it is already
+quiesced. If the two values are equal, which is a configuration error, the
+receiving port answers L1NAK (reason 4) and abandons its own request, so
+both ends return to L0.
 
 Commit point
 ~~~~~~~~~~~~
@@ -1002,10 +1004,11 @@ also acts when the end enters training because L1 was not reached in time,
 or when it returns to L0.
 
 The requester sends EIDLE with target L1. The answering end waits up to
-``L1_HS_TIMEOUT`` cycles for that EIDLE, and if it comes sends its own
-EIDLE with target L1. In this wait a repeated L1REQ is answered
-with L1ACK again, and a WREQ shows that the requester has withdrawn, so the
-answering end returns to L0 and handles the WREQ as in L0. If the wait
+``L1_HS_TIMEOUT`` cycles for that EIDLE, and if it comes sends its own EIDLE
+with target L1. In this wait a repeated L1REQ is answered with L1ACK again,
+and a WREQ shows that the requester has withdrawn, so the answering end
+returns to L0 and handles the WREQ as in L0. A WREQ received in the cycle
+the answering end's L1ACK is granted counts as one in this wait. If the wait
 times out it also returns to L0 and releases the link layer. Any other WREQ
 that reaches a port after its commit point is ignored.
 

@@ -301,6 +301,70 @@ Tests
        flit delivered. The runs are marked known while the power checker's
        committed bound asserts ``L1_HS_TIMEOUT`` + 16, which this case
        exceeds.
+   * - ``test_l1_crossing``
+     - ``l1_request_spacing``
+     - Both L1 idle timers expire in one cycle, because ``L1_IDLE`` is
+       written to 300 at both ports in one cycle after both have been idle
+       for longer, and ``L1_HS_TIMEOUT`` is 200. Port A's link layer
+       acknowledges 20 cycles after the quiesce request and port B's after
+       each of 0 to 40 cycles, so from one point to the next B's L1REQ goes
+       out one cycle later while A's L1REQ stays put. The sweep runs for
+       the four tie-break pairs at x8, x4 and x2, with the lane latencies of
+       the first training held at every later lock. The specification gives
+       no decode latency, so each sweep first measures two delays: the
+       answer delay from an L1REQ on ``phy_rx_data`` to the L1NAK (reason
+       1) of a port with ``L1_EN`` clear on ``phy_tx_data``, and the launch
+       delay from ``ll_quiesce_ack`` to the port's own L1REQ. A peer's
+       L1REQ counts as taken the answer delay less the launch delay after
+       it reaches ``phy_rx_data``, and that cycle is compared with the cycle
+       the end's own L1REQ is on the lanes (or would be, one launch delay
+       after its acknowledgement). An end that takes the peer's L1REQ two or
+       more cycles before must answer it with L1ACK and send no L1REQ, and
+       one that takes it after its own went out must have sent L1REQ. One
+       cycle before and in the cycle of its own L1REQ both answers are
+       accepted, and the end is judged by whether it sent L1REQ, because the
+       estimate of the cycle a block is taken may be one cycle early.
+       ``make test`` measured answer delays of 3 to 5 cycles, by the
+       lane latencies drawn, and a launch delay of 1. An end with
+       ``TIE_BREAK`` 1 never sends L1ACK after its L1REQ, and an end that
+       sent L1REQ sends L1ACK only as the crossed ``TIE_BREAK`` 0 end
+       against 1. Unless both ends sent L1REQ with equal tie-breaks, L1 must
+       be reached on this entry within the bound of the L1 flows, with
+       ``ll_quiesce_req`` high throughout, ``STATUS`` in L1, every lane in
+       P1, exactly one end sending L1ACK, the requester's EIDLE first and the
+       answerer's only after the requester's has reached it, no L1NAK, and
+       ``IRQ_STATUS`` bit 6 set and bit 8 clear. ``CMD.WAKE`` then brings the
+       pair back. With equal tie-breaks and both L1REQs sent, each end must
+       send L1NAK reason 4, no L1ACK and no EIDLE, and return to L0 before
+       its handshake timeout with bit 8 set. A failed point is logged with
+       its cause, the pair is brought back to L0 (by a training where
+       needed), and the sweep goes on. Every sweep must place each end in
+       each of the four cases at least once.
+   * - ``test_l1_wreq_edge``
+     - ``wreq_around_own_grant``
+     - Port A requests L1 after 200 idle cycles while B's idle time is long,
+       and a WREQ reaches one port in each cycle from 16 before to 7 after
+       the cycle its own block is on the lanes in an undisturbed entry. The
+       WREQ counts from the cycle by which it is on every active receive
+       lane. In the requester case a ``TARGET_WIDTH`` write at B times its
+       WREQ to A's L1REQ, and A's link layer acknowledges after 40 cycles.
+       In the answering-end case A takes a new ``TARGET_WIDTH`` after its
+       L1REQ and withdraws by ``CMD.WAKE``, so that its WREQ reaches B
+       around B's L1ACK, and B's link layer acknowledges after 40 cycles.
+       Each case runs a downshift from x8, an upshift from x4 and, with
+       x2 in both builds, a downshift from x4. Every lane keeps the latency
+       of the first training, so each point meets the same alignment, and
+       a write that lands off its spacing is placed again. The first
+       spacing at which the port's own block still goes out is the grant
+       cycle, and the sweep must have four spacings on each side of it.
+       At every point the port must return to L0, with ``ll_quiesce_req``
+       falling and ``ll_link_up`` rising as many cycles after the WREQ as
+       at the four spacings at each end of the window, since the
+       specification gives no figure for it. The width change must
+       complete on the one WREQ at the model's widths, neither end may
+       train, send EIDLE or set ``IRQ_STATUS`` bit 6, and bit 8 must be set
+       at A and, before the grant, at the answering end. An L1REQ that went
+       out must get L1NAK reason 2.
    * - ``test_l1_reset``
      - ``reset_while_peer_in_l1``
      - A reset of port A or B while the other is in L1. The other stays in
@@ -564,11 +628,7 @@ Tests
        clear during an L0s exit, one direction comes back at x4 where the
        model expects x8: B to A after a clear of port B (episode 53 of seed
        3 and episode 34 of seed 5), and A to B after a clear of port A
-       (episode 35 of seed 204). ``no_l0s`` seed 202 is known. In its L1
-       episode from cycle 46592 the two L1REQs cross, port B (``TIE_BREAK``
-       1) sends both L1REQ and L1ACK, neither end sends EIDLE, both return
-       to L0 after ``L1_HS_TIMEOUT``, and L1 is not reached within the
-       episode's bound.
+       (episode 35 of seed 204).
    * -
      - ``flit_in_progress_at_training_entry``
      - Twelve trainings requested at port A at x8, x4 and x2 under full
@@ -719,6 +779,13 @@ Cover points
    * - Retraining request before, around and after each end's L1 commit
        point, by ``ll_retrain_req`` and by ``CMD.RETRAIN``
      - ``retrain_in_l1_entry``
+   * - WREQ before, in and after the grant cycle of the requester's L1REQ
+       and of the answering end's L1ACK
+     - ``wreq_around_own_grant``
+   * - Peer's L1REQ taken two or more cycles before, one cycle before, in
+       the cycle of and after the own L1REQ, with equal and unequal
+       tie-breaks
+     - ``l1_request_spacing``
 
 Coverage
 --------

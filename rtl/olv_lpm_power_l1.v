@@ -187,8 +187,25 @@ module olv_lpm_power_l1 (
         end
       end
 
+      // a block received in the cycle our L1REQ is granted is taken as in
+      // ST_WAIT_RESP, so an L1REQ has crossed ours and a WREQ ends the entry
       ST_SEND_REQ: begin
-        if (rx_l1req) begin
+        if (l1_preq_grant) begin
+          state_next = ST_WAIT_RESP;
+          restart_timer = 1'b1;
+          if (rx_l1req && cfg_tie_break == peer_tie) begin
+            state_next = ST_NAK_SEND;
+            nak_reason_next = `OLV_L1NAK_STATE;
+            l1_return = 1'b1;
+            abandon_next = 1'b1;
+          end else if (rx_l1req && !cfg_tie_break) begin
+            state_next = ST_ANS_SEND;
+          end else if (rx_wreq) begin
+            state_next   = ST_IDLE;
+            l1_return    = 1'b1;
+            abandon_next = 1'b1;
+          end
+        end else if (rx_l1req) begin
           if (refuse) begin
             state_next = ST_NAK_SEND;
             nak_reason_next = refuse_reason;
@@ -197,9 +214,6 @@ module olv_lpm_power_l1 (
           end else begin
             state_next = ST_ANS_SEND;
           end
-        end else if (l1_preq_grant) begin
-          state_next = ST_WAIT_RESP;
-          restart_timer = 1'b1;
         end else if (rx_wreq || withdraw || timer_expired) begin
           state_next   = ST_IDLE;
           l1_return    = 1'b1;
@@ -245,9 +259,10 @@ module olv_lpm_power_l1 (
       // the answer is L1ACK; its grant is our commit point
       // A withdrawal in the grant cycle drops the entry although L1ACK is on
       // the lanes. The requester then enters training when its wait for our
-      // EIDLE times out.
+      // EIDLE times out. A WREQ in the grant cycle drops it too, as it would
+      // in ST_ANS_WAIT, because the requester has already withdrawn.
       ST_ANS_SEND: begin
-        if (presp_grant && !withdraw) begin
+        if (presp_grant && !withdraw && !rx_wreq) begin
           state_next = ST_ANS_WAIT;
           restart_timer = 1'b1;
           reack_next = 1'b0;

@@ -206,17 +206,14 @@ interface specification says is delivered.
   during an L0s exit of the pair, the pair is back in L0 with one
   direction at x4, where the bench's model expects x8. Whether the design
   or the bench's expectation is wrong has not been found yet.
-- The `test_soak` run of the build without L0s at seed 202 is marked known.
-  Both ports reach L1 entry within a few cycles (`TIE_BREAK` 0 at A, 1 at
-  B). B receives A's L1REQ and then sends its own L1REQ as well as an
-  L1ACK, and A, seeing B's request after its own, answers it with an
-  L1ACK, so both ends wait as answering ends. Both return to L0 when
-  `L1_HS_TIMEOUT` expires, without training, and the pair is not in L1
-  within the bench's bound, which allows one entry. The interface
-  specification (L1, Answer) says a port that receives L1REQ before
-  sending its own answers it, so B should not have sent its L1REQ. This
-  looks like a fault of the power controller and has not been traced
-  further.
+- A port that receives L1REQ in L0 in the cycle its own width negotiation
+  starts (the cycle after a `TARGET_WIDTH` write, for example) answers the
+  request and sends its WREQ as well, because the refusal of L1, Answer
+  sees the negotiation only from the next cycle. The requester then
+  abandons on the WREQ and ignores the L1ACK, and the port returns to L0
+  only when its wait for EIDLE times out, with its link layer quiesced
+  until then. The width change completes. This was found by reading the
+  RTL and has not been run.
 - A flit lost to a fault is counted in `CNT_DROP` only when the receiver
   saw one of its chunks, and the count is exact only while one lane of the
   width stays locked and receives every flit that any lane receives.
