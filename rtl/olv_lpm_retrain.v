@@ -373,7 +373,8 @@ module olv_lpm_retrain #(
   // left over from an interrupted one is replaced before it can go out. It
   // stays up in the cycle of train_fail, while the link state is still
   // TRAINING, because an empty slot there would carry IDLE, which the peer
-  // takes as the ack of its configuration.
+  // takes as the ack of its configuration. The ack flag also takes a CFG
+  // accepted in the sampling cycle, so the next CFG already carries it.
   assign train_req = ((state_reg != ST_IDLE) && !first_cycle_reg) || train_fail;
   assign msg_load  = train_grant || !train_req;
 
@@ -388,7 +389,7 @@ module olv_lpm_retrain #(
     end else if (msg_load) begin
       msg_cfg_reg   <= (state_next == ST_CONFIG);
       msg_width_reg <= found_width_next;
-      msg_ack_reg   <= peer_cfg_seen_reg;
+      msg_ack_reg   <= peer_cfg_seen_reg || (rx_cfg && !rx_cfg_bad);
       msg_tie_reg   <= cfg_tie_break;
       msg_epoch_reg <= epoch_reg;
       msg_echo_reg  <= peer_epoch_reg;

@@ -189,6 +189,10 @@ module olv_lpm_retrain_checker #(
   assert property (@(posedge clk) disable iff (off)
       sent_cfg && train_msg[`OLV_F_CFG_ACK] |-> peer_cfg_seen);
 
+  ack_from_first_cfg_after_peer :
+  assert property (@(posedge clk) disable iff (off)
+      sent_cfg && peer_cfg_seen |-> train_msg[`OLV_F_CFG_ACK]);
+
   bad_cfg_fails :
   assert property (@(posedge clk) disable iff (off)
       train_busy && found && rx_cfg_bad && !train_start && !disabled |=> train_fail);
