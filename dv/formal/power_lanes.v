@@ -594,6 +594,101 @@ module power_lanes #(
   always @(*) if (started && rst_n && late_run) assert (late_count <= cfg_l1_hs_timeout + 16'd16);
 `endif
 
+`ifdef CHECK_ANSWER
+
+  // The specification does not say when a TIE_BREAK write during L1_ENTRY
+  // takes effect, so the answer rules are proved for a value held from the
+  // last cycle before the entry to its end.
+  reg last_tie_break = 1'b0;
+  always @(posedge clk) last_tie_break <= cfg_tie_break;
+  always @(*) if (started && in_entry) assume (cfg_tie_break == last_tie_break);
+
+  // handshake blocks at the port's pins
+  wire rx_l1req = rx_msg_valid && rx_msg[`OLV_F_TYPE] == `OLV_BT_L1REQ;
+  wire rx_l1ack = rx_msg_valid && rx_msg[`OLV_F_TYPE] == `OLV_BT_L1ACK;
+  wire peer_tie = rx_msg[`OLV_F_TIE];
+  wire req_grant = src_grant[`OLV_SRC_PREQ] && preq_msg[`OLV_F_TYPE] == `OLV_BT_L1REQ;
+  wire resp_grant = src_grant[`OLV_SRC_PRESP];
+  wire ack_grant = resp_grant && presp_msg[`OLV_F_TYPE] == `OLV_BT_L1ACK;
+  wire nak4_grant = resp_grant && presp_msg[`OLV_F_TYPE] == `OLV_BT_L1NAK &&
+      presp_msg[`OLV_F_REASON] == `OLV_L1NAK_STATE;
+
+  // history of one entry
+  reg req_sent = 1'b0;
+  reg req_early = 1'b0;
+  reg req_crossed = 1'b0;
+  reg winner_seen = 1'b0;
+  reg ack_received = 1'b0;
+  reg nak_due = 1'b0;
+  reg clash_last = 1'b0;
+  reg coincided = 1'b0;
+  reg clash_coincided = 1'b0;
+
+  // Equal tie-breaks are judged on the first L1REQ at or after our own
+  // grant, as long as no L1ACK has committed the entry.
+  wire sent_now = req_sent || req_grant;
+  wire crossing = in_entry && rx_l1req && sent_now;
+  wire clash = crossing && !req_crossed && !ack_received && peer_tie == cfg_tie_break;
+  wire coincidence = in_entry && req_grant && rx_l1req;
+
+  // An L1REQ taken in L0 starts the entry as the answering end, so it counts
+  // as early in the first cycle of the entry.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_sent        <= 1'b0;
+      req_early       <= 1'b0;
+      req_crossed     <= 1'b0;
+      winner_seen     <= 1'b0;
+      ack_received    <= 1'b0;
+      nak_due         <= 1'b0;
+      clash_last      <= 1'b0;
+      coincided       <= 1'b0;
+      clash_coincided <= 1'b0;
+    end else begin
+      req_sent        <= in_entry && sent_now;
+      req_early       <= (in_entry && (req_early || (rx_l1req && !sent_now))) || (in_l0 && rx_l1req);
+      req_crossed     <= in_entry && (req_crossed || crossing);
+      winner_seen     <= in_entry && (winner_seen || (crossing && peer_tie));
+      ack_received    <= in_entry && (ack_received || (sent_now && rx_l1ack));
+      nak_due         <= clash || (nak_due && in_l0 && !resp_grant);
+      clash_last      <= clash;
+      coincided       <= in_entry && (coincided || coincidence);
+      clash_coincided <= (clash && coincidence) || (clash_coincided && in_l0 && !resp_grant);
+    end
+  end
+
+  always @(*) begin
+    if (started && rst_n) begin
+      // TIE_BREAK 1 keeps its own request once it is out
+      if (in_entry && cfg_tie_break && sent_now) assert (!ack_grant);
+
+      // after our L1REQ, L1ACK only from TIE_BREAK 0 to a crossed L1REQ
+      // with tie-break 1
+      if (in_entry && sent_now && ack_grant) assert (!cfg_tie_break && winner_seen);
+
+      // an L1REQ that came first is answered, and ours is never sent
+      if (in_entry && req_early) assert (!req_grant);
+
+      // Equal tie-breaks leave L1_ENTRY at once and the next response
+      // granted is L1NAK reason 4. Training and DISABLED come first, as a
+      // retraining request or fault before the commit point, or ENABLE
+      // cleared, may end the entry in that cycle and drop the L1NAK.
+      if (clash_last) assert (in_l0 || in_training || in_disabled);
+      if (nak_due && resp_grant) assert (nak4_grant);
+    end
+  end
+
+  // an L1REQ while ours waits for its grant, and in its grant cycle
+  always @(*) begin
+    if (started && rst_n) begin
+      cover (in_entry && rx_l1req && !sent_now && preq_req && preq_msg[`OLV_F_TYPE] == `OLV_BT_L1REQ);
+      cover (coincidence && cfg_tie_break && !peer_tie);
+      cover (in_entry && coincided && ack_grant);
+      cover (clash_coincided && in_l0 && nak4_grant);
+    end
+  end
+`endif
+
   always @(*) begin
     if (started && rst_n) begin
       cover (wake_l1_run && in_training);

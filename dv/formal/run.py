@@ -30,7 +30,9 @@ EXPECTED = [
     "power_lanes_progress",
     "power_lanes_withdraw",
     "power_lanes_committed",
+    "power_lanes_answer",
     "power_lanes_cover",
+    "power_lanes_cover_answer",
     "rpl_rxbuf_order_vc1",
     "rpl_rxbuf_order_vc2",
     "rpl_rxbuf_order_vc3",
@@ -53,7 +55,12 @@ EXPECTED = [
 
 # Proofs that fail on a fault handed to the design, listed as known issues.
 # Their failure is reported but does not fail the run.
-KNOWN = {}
+KNOWN = {
+    "power_lanes_answer": "an L1REQ received in the cycle our own L1REQ is granted is answered "
+    "as if it had come first (interface specification, L1, Answer)",
+    "power_lanes_cover_answer": "L1NAK reason 4 after an L1REQ in our own grant cycle is not reached, "
+    "by the same fault",
+}
 
 TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2"]
 
@@ -188,7 +195,7 @@ def main():
         note = ""
         if job["name"] in KNOWN:
             note = "  known: " + KNOWN[job["name"]]
-        print("%-7s %-22s %-14s %-32s %5.0f s%s" % (status, job["name"], job["engine"], job["reach"], seconds, note))
+        print("%-7s %-24s %-14s %-32s %5.0f s%s" % (status, job["name"], job["engine"], job["reach"], seconds, note))
         if status == "FAIL" and job["name"] in KNOWN:
             known += 1
         elif status != "PASS":
