@@ -42,6 +42,10 @@ module olv_lpm_power_checker #(
     input logic [`OLV_MSG_W-1:0] presp_msg,
     input logic                  presp_grant,
 
+    input logic                  cfg_tie_break,
+    input logic                  rx_msg_valid,
+    input logic [`OLV_MSG_W-1:0] rx_msg,
+
     input logic rx_check_en,
     input logic rx_peer_idle,
     input logic rx_fault,
@@ -424,6 +428,73 @@ module olv_lpm_power_checker #(
   no_flits_in_l1_entry :
   assert property (@(posedge clk) disable iff (off) in_entry |-> !tx_flit_en);
 
+  // L1 answer rules
+  wire rx_l1req = rx_msg_valid && rx_msg[`OLV_F_TYPE] == `OLV_BT_L1REQ;
+  wire rx_l1ack = rx_msg_valid && rx_msg[`OLV_F_TYPE] == `OLV_BT_L1ACK;
+  wire peer_tie = rx_msg[`OLV_F_TIE];
+  wire req_grant = preq_grant && preq_msg[`OLV_F_TYPE] == `OLV_BT_L1REQ;
+  wire ack_grant = presp_grant && presp_msg[`OLV_F_TYPE] == `OLV_BT_L1ACK;
+  wire nak4_grant = presp_grant && presp_msg[`OLV_F_TYPE] == `OLV_BT_L1NAK &&
+      presp_msg[`OLV_F_REASON] == `OLV_L1NAK_STATE;
+
+  logic tie_last;
+  logic tie_moved;
+  logic req_sent;
+  logic req_early;
+  logic req_crossed;
+  logic winner_seen;
+  logic ack_received;
+  logic nak_due;
+
+  // The tie-break rules are judged only in an entry that keeps the
+  // TIE_BREAK it started with, because the specification does not say when
+  // a write during the entry takes effect.
+  wire tie_held = !tie_moved && !(in_entry && cfg_tie_break != tie_last);
+  wire sent_now = req_sent || req_grant;
+  wire crossing = in_entry && rx_l1req && sent_now;
+  wire clash = crossing && tie_held && !req_crossed && !ack_received &&
+      peer_tie == cfg_tie_break;
+
+  always_ff @(posedge clk) begin
+    tie_last <= cfg_tie_break;
+    if (!rst_n) begin
+      tie_moved    <= 1'b0;
+      req_sent     <= 1'b0;
+      req_early    <= 1'b0;
+      req_crossed  <= 1'b0;
+      winner_seen  <= 1'b0;
+      ack_received <= 1'b0;
+      nak_due      <= 1'b0;
+    end else begin
+      tie_moved    <= in_entry && !tie_held;
+      req_sent     <= in_entry && sent_now;
+      req_early    <= (in_entry && (req_early || (rx_l1req && !sent_now))) || (in_l0 && rx_l1req);
+      req_crossed  <= in_entry && (req_crossed || crossing);
+      winner_seen  <= in_entry && (winner_seen || (crossing && peer_tie));
+      ack_received <= in_entry && (ack_received || (sent_now && rx_l1ack));
+      nak_due      <= clash || (nak_due && in_l0 && !presp_grant);
+    end
+  end
+
+  l1_tie1_keeps_request :
+  assert property (@(posedge clk) disable iff (off)
+      in_entry && tie_held && cfg_tie_break && sent_now |-> !ack_grant);
+
+  l1_ack_after_request_to_winner :
+  assert property (@(posedge clk) disable iff (off)
+      in_entry && tie_held && sent_now && ack_grant |-> !cfg_tie_break && winner_seen);
+
+  // an L1REQ taken in L0 starts the entry as the answering end
+  l1_early_request_answered :
+  assert property (@(posedge clk) disable iff (off) in_entry && req_early |-> !req_grant);
+
+  l1_equal_ties_leave :
+  assert property (@(posedge clk) disable iff (off)
+      clash |=> in_l0 || in_training || in_disabled);
+
+  l1_equal_ties_nak4 :
+  assert property (@(posedge clk) disable iff (off) nak_due && presp_grant |-> nak4_grant);
+
   // events
   ev_link_up_rule :
   assert property (@(posedge clk) disable iff (off) ev_link_up == (in_l0 && $past(in_training)));
@@ -465,6 +536,8 @@ module olv_lpm_power_checker #(
   cover property (@(posedge clk) disable iff (off) ev_l1_enter);
   c_l1_wake :
   cover property (@(posedge clk) disable iff (off) ev_l1_exit);
+  c_l1req_in_own_grant :
+  cover property (@(posedge clk) disable iff (off) in_entry && req_grant && rx_l1req);
   c_l1_back :
   cover property (@(posedge clk) disable iff (off) in_l0 && $past(in_entry));
   c_disable :
@@ -505,6 +578,9 @@ bind olv_lpm_power olv_lpm_power_checker #(
     .presp_req(presp_req),
     .presp_msg(presp_msg),
     .presp_grant(presp_grant),
+    .cfg_tie_break(cfg_tie_break),
+    .rx_msg_valid(rx_msg_valid),
+    .rx_msg(rx_msg),
     .rx_check_en(rx_check_en),
     .rx_peer_idle(rx_peer_idle),
     .rx_fault(rx_fault),
