@@ -786,6 +786,9 @@ Cover points
        the cycle of and after the own L1REQ, with equal and unequal
        tie-breaks
      - ``l1_request_spacing``
+   * - L1REQ received in the cycle that the port's own L1REQ is granted
+       (``c_l1req_in_own_grant``)
+     - ``l1_request_spacing``
 
 Coverage
 --------
@@ -835,9 +838,14 @@ concurrent assertion in the checker bound into the same unit:
 ``olv_lpm_rx_vote_checker``, ``olv_lpm_tx_flow_checker``,
 ``olv_lpm_width_flow_checker`` and ``olv_lpm_progress_checker`` (bound into
 ``olv_lpm``). The request table of the power proof runs as the existing
-assertions of ``olv_lpm_power_checker``. The main assumptions of the
-harnesses are assertions there too, so the simulation checks what the
-proofs rest on: the receive widths change only between flits, a data slot
+assertions of ``olv_lpm_power_checker``, and the answer rules as its
+assertions ``l1_tie1_keeps_request``, ``l1_ack_after_request_to_winner``,
+``l1_early_request_answered``, ``l1_equal_ties_leave`` and
+``l1_equal_ties_nak4``, which take ``TIE_BREAK`` and the received blocks from
+the ports of the power controller. The checker judges the tie-break rules
+only in an entry that keeps the ``TIE_BREAK`` it started with, as the proof
+assumes. The main assumptions of the harnesses are assertions there too,
+so the simulation checks what the proofs rest on: the receive widths change only between flits, a data slot
 counts at the receive width. The register and retraining assumptions (a target changes only with
 its write, training results only in TRAINING) are not checked that way.
 
@@ -935,6 +943,34 @@ its write, training results only in TRAINING) are not checked that way.
        until L1, no flit is in progress, and the activity timers stay at
        zero. Without these PDR has to find the relations itself, which
        took several minutes.
+   * - ``power_lanes`` (answer)
+     - as above
+     - The answer rules of one L1_ENTRY (interface specification, L1,
+       Answer), stated on the blocks the port receives and on the grants
+       of its PREQ and PRESP messages. Once its own L1REQ is granted, a port
+       with ``TIE_BREAK`` 1 has no L1ACK granted before it leaves L1_ENTRY.
+       After its own L1REQ a port has L1ACK granted only with
+       ``TIE_BREAK`` 0 and after an L1REQ with tie-break 1 that arrived in
+       the grant cycle or later. A port that received L1REQ before its own
+       was granted, in L1_ENTRY or in the L0 cycle that started the entry,
+       never has its own granted in that entry. With equal tie-breaks, the
+       first L1REQ that arrives in the grant cycle or later, before any
+       L1ACK, takes the port out of L1_ENTRY in the next cycle, and the
+       next response granted is L1NAK reason 4. It goes to L0, unless a
+       retraining request or receive fault before the commit point, or
+       ``ENABLE`` cleared, takes it to TRAINING or DISABLED in that cycle,
+       which the specification puts first. The cover task reaches an L1REQ
+       that arrives while our own waits for its grant, and one that arrives
+       in its grant cycle with ``TIE_BREAK`` 1, answered with L1ACK at ``TIE_BREAK`` 0,
+       and answered with L1NAK reason 4 in L0 for equal values.
+     - PDR, unbounded
+     - As above. ``TIE_BREAK`` is held from the last cycle before the entry
+       to its end, because the specification does not say when a write
+       during the entry takes effect. No bound is proved for the grant of
+       the L1NAK, which waits for the injector, so only the cover shows it
+       is sent. After the first crossed L1REQ, later ones of a peer whose
+       tie-break changes are not judged. ``make formal`` ran the task in
+       4 s and its cover task in 12 s.
 
 The proofs have found two faults so far, both since fixed in the design.
 A ``CMD.WAKE`` written in the cycle that the L1REQ was granted, or that a

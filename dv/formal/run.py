@@ -55,12 +55,7 @@ EXPECTED = [
 
 # Proofs that fail on a fault handed to the design, listed as known issues.
 # Their failure is reported but does not fail the run.
-KNOWN = {
-    "power_lanes_answer": "an L1REQ received in the cycle our own L1REQ is granted is answered "
-    "as if it had come first (interface specification, L1, Answer)",
-    "power_lanes_cover_answer": "L1NAK reason 4 after an L1REQ in our own grant cycle is not reached, "
-    "by the same fault",
-}
+KNOWN = {}
 
 TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2"]
 
