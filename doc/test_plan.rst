@@ -624,11 +624,11 @@ Tests
        peer was the one disabled, lost a lane or left L0s with an event
        around the exit. Seed 209 ends an episode just after a flit
        of B that woke B's transmitter from L0s, which the hold model must
-       leave undecided. ``no_x2`` seeds 3, 5 and 204 are known. After a
-       clear during an L0s exit, one direction comes back at x4 where the
-       model expects x8: B to A after a clear of port B (episode 53 of seed
-       3 and episode 34 of seed 5), and A to B after a clear of port A
-       (episode 35 of seed 204).
+       leave undecided. ``no_x2`` seeds 1 and 5 are known.
+       After a clear of port B longer than one ``LOCK_TIMEOUT`` (episode 46
+       of seed 1 and episode 34 of seed 5), B comes back during A's x4 try
+       and B to A settles at x4, where the model, which ignores the tries
+       of the search, expects x8.
    * -
      - ``flit_in_progress_at_training_entry``
      - Twelve trainings requested at port A at x8, x4 and x2 under full

@@ -201,11 +201,17 @@ has +21.2 ps at BC.
 None of these is a hang, and none corrupts or loses a flit that the
 interface specification says is delivered.
 
-- The `test_soak` runs of the build without x2 at seeds 3, 5 and 204 are
-  marked known. After an episode that clears the `ENABLE` of one port
-  during an L0s exit of the pair, the pair is back in L0 with one
-  direction at x4, where the bench's model expects x8. Whether the design
-  or the bench's expectation is wrong has not been found yet.
+- The `test_soak` runs of the build without x2 at seeds 1 and 5 are
+  marked known, and the fault is in the bench's model. After an episode
+  that clears the `ENABLE` of port B for longer than one `LOCK_TIMEOUT`,
+  B comes back during A's x4 try, so A's receive width is x4 and B
+  transmits at x4, as Training, Receive side and Configuration of the
+  interface specification give. B's `TARGET_WIDTH` is x2, which this build
+  refuses locally, so nothing widens the link again. The model takes the
+  widest width whose lanes lock and ignores the search's tries, so it
+  expects x8. This was read from the lanes and the `TRAIN` status fields
+  in both runs. The model is not changed yet, and in the other builds the
+  width change after training hides its error.
 - A port that receives L1REQ in L0 in the cycle its own width negotiation
   starts (the cycle after a `TARGET_WIDTH` write, for example) answers the
   request and sends its WREQ as well, because the refusal of L1, Answer
