@@ -74,9 +74,10 @@ Python model of the PHY and the channel (see `doc/test_plan.rst`).
 The link protocol (width change, L1 and the configuration exit of
 training) is model-checked in Murphi with crossed and dropped messages
 (`make model`, outside CI). Receive flit assembly, transmit steering, the
-width engine, the PHY power requests and the progress bounds are proved
-with SymbiYosys at small sizes (`make formal`), and each proved property
-also runs as a concurrent assertion in every simulation.
+width engine, the PHY power requests, the progress bounds and the L1
+answer rules are proved with SymbiYosys at small sizes (`make formal`), and
+each proved property also runs as a concurrent assertion in every
+simulation.
 
 ### Integration notes
 
@@ -110,9 +111,9 @@ make target named beside it.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
-| Default build, ASAP7 | under 30,000 cells | 27,136 cells, 8,994 flops | `make synth` |
-| Control units (regs, activity, power, width, retrain) | under 6,000 cells and 900 flops | 4,166 cells, 748 flops | `make synth` |
-| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +650 ps | `make synth` |
+| Default build, ASAP7 | under 30,000 cells | 27,166 cells, 8,994 flops | `make synth` |
+| Control units (regs, activity, power, width, retrain) | under 6,000 cells and 900 flops | 4,203 cells, 748 flops | `make synth` |
+| Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +557 ps | `make synth` |
 | Downshift, `s_tx_ready` low beyond the flit in progress | 8 cycles | 2 cycles | `make test` |
 | Upshift, WACK at the receive lanes to the first new-width word | 16 cycles | 8 cycles | `make test` |
 | L0s exit, flit presented to its first word on the lanes | P0s exit latency + FTS count + 8 (36 and 37 cycles in the two runs) | 30 and 31 cycles | `make test` |
@@ -120,15 +121,15 @@ make target named beside it.
 | Line coverage of `rtl/olv_lpm*.v` | 90 % | 98.9 % (723 of 731), lowest file `olv_lpm_width.v` at 94.5 % | `make coverage` |
 | Branch coverage of `rtl/olv_lpm*.v` | 90 % | 98.6 % (418 of 424), lowest file `olv_lpm_power_l1.v` at 93.3 % | `make coverage` |
 | Cover points (checker `cover property` and testbench) | every one hit | 28 of 28 checker points and 13 of 13 testbench points hit, nothing excluded | `make coverage` |
-| Formal proofs | every one passes | 15 of 15 jobs pass: 9 unbounded proofs (PDR or k-induction) and 6 cover tasks | `make formal` |
-| Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent (m17, m22, m30, m98), none waived; rows m24 and m31 left the count because their lines were rewritten or removed, and m31 and m98 were drawn in their place | `make mutants` |
-| Setup WNS and TNS at WC, BC | 0 ps or more | +64.7 ps and 0 ps at WC, +241.8 ps and 0 ps at BC | `make pnr` |
-| Hold WNS at WC, BC | 0 ps or more | +18.1 ps at WC, +19.3 ps at BC | `make pnr` |
-| Routing | every net routed, no router DRC violation | 49,939 nets routed, none open, 0 violations | `make pnr` |
-| Die and cell area | none | die 270 x 270 um (72,900 um2), cells 6,180 um2 (8.8 % of the core) | `make pnr` |
+| Formal proofs | every one passes | 17 of 17 jobs pass: 10 unbounded proofs (PDR or k-induction) and 7 cover tasks | `make formal` |
+| Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent (m17, m22, m30, m98), none waived; rows m04, m12, m24 and m31 left the count because their lines were rewritten, removed or moved to a text that is not unique, and m31, m98, m99 and m100 were drawn in their place | `make mutants` |
+| Setup WNS and TNS at WC, BC | 0 ps or more | +86.3 ps and 0 ps at WC, +253.3 ps and 0 ps at BC | `make pnr` |
+| Hold WNS at WC, BC | 0 ps or more | +21.3 ps at WC, +18.2 ps at BC | `make pnr` |
+| Routing | every net routed, no router DRC violation | 52,438 nets routed, none open, 0 violations | `make pnr` |
+| Die and cell area | none | die 270 x 270 um (72,900 um2), cells 6,370 um2 (9.0 % of the core) | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Gate-level pair test of the synthesized netlist | passes | passed | `make pnr` |
-| Every output of both ports, RTL against the synthesized netlist (`l0s_across_width_changes`, seed 3, full width) | equal in every cycle | equal in all 2,222 cycles, `m_rx_data` from the first flit | `make pnr` |
+| Every output of both ports, RTL against the synthesized netlist (`l0s_across_width_changes`, seed 3, full width) | equal in every cycle | equal in all 2,221 cycles, `m_rx_data` from the first flit | `make pnr` |
 | Control outputs after reset from unknown flops | all known | all known for 64 cycles after reset, synthesized and routed netlist | `make pnr` |
 
 Synthesis per unit (`make synth`, ASAP7 RVT, slow corner):
@@ -136,13 +137,13 @@ Synthesis per unit (`make synth`, ASAP7 RVT, slow corner):
 | Unit | Cells | Flops |
 |---|---|---|
 | Top (wiring and input buffers) | 1,149 | 0 |
-| Register file and counters (`olv_lpm_regs`) | 2,056 | 435 |
-| Activity monitor (`olv_lpm_activity`) | 323 | 47 |
-| Power-state controller (`olv_lpm_power`) | 825 | 118 |
-| Width negotiation (`olv_lpm_width`) | 581 | 85 |
-| Retraining (`olv_lpm_retrain`) | 381 | 63 |
-| Transmit path (`olv_lpm_tx`) | 1,894 | 13 |
-| Receive path (`olv_lpm_rx`) | 19,927 | 8,233 |
+| Register file and counters (`olv_lpm_regs`) | 2,082 | 435 |
+| Activity monitor (`olv_lpm_activity`) | 322 | 47 |
+| Power-state controller (`olv_lpm_power`) | 835 | 118 |
+| Width negotiation (`olv_lpm_width`) | 582 | 85 |
+| Retraining (`olv_lpm_retrain`) | 382 | 63 |
+| Transmit path (`olv_lpm_tx`) | 1,886 | 13 |
+| Receive path (`olv_lpm_rx`) | 19,928 | 8,233 |
 
 The latency figures are the worst case over the runs of `test_width` and
 `test_l0s` at `LANE_W` 320, as defined in the interface specification,
@@ -157,7 +158,7 @@ The block has 10,437 signal pins, most of them in the four 2,560-bit flit
 buses, so the die is set by the pins and not by the cells. With one pin on
 every second track of M4 and M5 (0.096 um) on all four sides the pins need
 about 1,000 um of edge, and a 270 um square leaves some room at the corners.
-The cells fill only 8 % of it.
+The cells fill only 9 % of it.
 
 `make pnr` synthesizes the default build again, runs the OpenROAD flow for
 ASAP7 on that netlist with `syn/config.mk` and the layout constraints
@@ -191,10 +192,11 @@ until 30 ps after it, the hold split of the same section. The other outputs
 give a capturing flop 20 ps of hold. The hold repair after global routing
 aims 20 ps above zero, because the routed wires move hold paths by a few ps.
 The worst setup path at WC runs from `phy_tx_pstate` to `s_tx_ready`
-(+64.7 ps), which the split leaves 1,050 ps for. The worst hold paths run from
-`phy_rx_data` into a lane's receive entry (+18.1 ps at WC, +19.3 ps at BC).
-The flit register to `m_rx_data`, which must hold for the layer's 30 ps,
-has +21.2 ps at BC.
+(+86.3 ps), which the split leaves 1,050 ps for. The worst hold path at BC
+runs from `phy_rx_data` into a lane's receive entry (+18.2 ps), and the
+worst at WC has +21.3 ps. These worst figures include the outputs to the
+layer, so the flit register meets the 30 ps hold of `m_rx_data` with at
+least 18.2 ps to spare.
 
 ### Known issues
 
@@ -241,7 +243,7 @@ interface specification says is delivered.
   checked in the width model.
 - `make pnr` is not part of CI. Its gate-level checks are one pair test and
   one run compared output for output with the RTL
-  (`l0s_across_width_changes`, 2,222 cycles at full width). A probe showed
+  (`l0s_across_width_changes`, 2,221 cycles at full width). A probe showed
   that the pair test misses a wrong gate that the equivalence check finds
   (one AND gate of the power unit made an OR gate). Neither run clears
   `ENABLE` or holds `m_rx_ready`, so at gate level the receive hold rules
@@ -729,11 +731,12 @@ and mask in its issue stage (2,304 flops) and the per-tag state, which is
 Olivares-RPL over Olivares-LPM joined by name in `syn/olv_port.v`, with the
 RPL's RAMs as macros, and times the paths between the blocks against the
 split of the interface specifications. On the release RTL it gives
-151,270 cells without the 49 macros and 32,012 flops, and misses setup by
-12.0 ps inside Olivares-MTL (see Known issues). Every boundary path of a
-block's own flops meets the split except `m_rx_ready`, which leaves
-Olivares-MTL by 1,297.5 ps against its 1,250 ps and reaches the replay
-layer's receive RAM address with 919 ps to spare.
+150,125 cells without the 49 macros and 32,012 flops, and meets setup by
+36.7 ps, on a path from `rst_n` to the replay pointer of Olivares-RPL.
+Every boundary path of a block's own flops meets the split except
+`m_rx_ready`, which leaves Olivares-MTL by 1,448.5 ps against its 1,250 ps
+and reaches the replay layer's receive buffer with 621 ps to spare (see
+Known issues).
 
 ### Known issues
 
@@ -773,20 +776,17 @@ the interface specification says is delivered, and none is a hang.
   `CNT_LATE_RESPONSE` only in runs without a flush or a reset, and does not
   check the response port's turn-taking or the completer's entry choice,
   which the units' benches and checkers do.
-- `make synth-port` misses setup by 12.0 ps at the hazard unit's conflict
-  register, on a path of 21 cells from the receive unit through the
-  completer with unbuffered nets of fanout 80 to 126. Synthesis's own
-  estimate of the layout meets it with 36 ps to spare, and the same
-  Olivares-MTL RTL met by 141.5 ps with the Olivares-LPM receive flit unit
-  before its last mend, so the figure moves with the rest of the netlist.
-  No change was tried, because the stacked port is not laid out.
-  `m_rx_ready` leaves Olivares-MTL from its own flops at 1,297.5 ps
-  against the split's 1,250 ps (1,324.9 ps before that mend).
+- In `make synth-port`, `m_rx_ready` leaves Olivares-MTL from its own
+  flops at 1,448.5 ps against the split's 1,250 ps, on a path from the
+  requester's timeout mark. This figure and the worst setup slack move by
+  tens of picoseconds with changes elsewhere in the netlist, on the same
+  Olivares-MTL RTL. No change was tried, because the stacked port is not
+  laid out.
 - In `make synth-port`, paths from `rst_n` through the gates that hold
   outputs low in reset reach the boundary after the split: `m_rx_ready` at
-  1,329 ps against 1,250. The Olivares-LPM outputs to the replay layer
-  meet their 1,100 ps on that path (1,034 and 1,085 ps). The reset is left
-  untimed until it is buffered in layout.
+  1,349.7 ps against 1,250, and the Olivares-LPM's `m_rx_valid` and
+  link-layer outputs at 1,247.5 and 1,295.4 ps against 1,100. The reset is
+  left untimed until it is buffered in layout.
 - The stack bench sends no malformed flits, reaches no completion timeout
   and runs no RAM macro build. It treats a flush at either end as losing
   every payload still on the way in both directions, which holds because
