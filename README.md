@@ -222,6 +222,13 @@ interface specification says is delivered.
   only when its wait for EIDLE times out, with its link layer quiesced
   until then. The width change completes. This was found by reading the
   RTL and has not been run.
+- An L1NAK (reason 4) requested in the last cycle of L1_ENTRY, when equal
+  tie-breaks meet in the cycle a retraining request or a receive fault
+  ends the entry, may still be granted in the first cycle of training,
+  where Training, Transmit side has every slot carry TRAIN. This was seen
+  in a cover trace of the power proof, whose training unit is left free,
+  and found possible in the port by reading; it has not been run in
+  simulation.
 - A flit lost to a fault is counted in `CNT_DROP` only when the receiver
   saw one of its chunks, and the count is exact only while one lane of the
   width stays locked and receives every flit that any lane receives.
