@@ -807,14 +807,17 @@ the testbench must be hit by at least one run. A ``bench.cover`` call that
 formats its name counts the hits of every name it makes, and the report
 lists each of them with its count.
 
-On the design of this revision ``make coverage`` measured 98.7 % of the
-lines (687 of 696) and 98.3 % of the branches (401 of 408), with every cover
-point hit and nothing excluded. The lowest file is
-``olv_lpm_power_l1.v`` with 94.9 % of its lines and 91.7 % of its branches.
-Its lines not reached are an L1REQ that arrives after the quiesce
-acknowledgement but before the own L1REQ is granted, a WREQ at the answering
-end between its quiesce acknowledgement and the grant of its L1ACK, and a
-repeated L1REQ while the committed answering end waits for EIDLE.
+On the design of this revision ``make coverage`` measured 98.9 % of the
+lines (730 of 738) and 98.6 % of the branches (420 of 426), with every cover
+point hit and nothing excluded. The lowest files are ``olv_lpm_width.v``
+with 94.5 % of its lines and ``olv_lpm_power_l1.v`` with 93.5 % of its
+branches. The lines of the L1 unit not reached are an L1REQ that is refused
+after the quiesce acknowledgement but before the own L1REQ is granted, a
+WREQ at the answering end between its quiesce acknowledgement and the grant
+of its L1ACK (the one in the grant cycle is reached), and a repeated L1REQ
+while the committed answering end waits for EIDLE. Those of the width
+engine are a WREQ with a width the responder's build does not support and
+the default arm of the lane decode.
 
 Formal
 ------
