@@ -195,6 +195,17 @@ async def stop_traffic(bench):
     )
 
 
+def sent_blocks(port, block_type, since=0):
+    """Control blocks of one type that the port sent from cycle since on, as (cycle, block)."""
+    return [(cycle, block) for cycle, block, _ in port.tx_blocks if block.type == block_type and cycle >= since]
+
+
+def first_sent(port, block_type, since=0):
+    """Cycle of the first such block, or None."""
+    blocks = sent_blocks(port, block_type, since)
+    return blocks[0][0] if blocks else None
+
+
 def in_l1_phy(port):
     return port.tx_power.mask_in(PS_P1) == ALL_LANES and port.rx_power.mask_in(PS_P1) == ALL_LANES
 

@@ -195,6 +195,10 @@ class Channel:
             self.check_latency(latency)
             self.held_latency[lane] = latency
 
+    def hold_present_latency(self):
+        """Every lane keeps the latency it has now at every later lock."""
+        self.hold_latency(dict(enumerate(self.latency)))
+
     def plan_relock(self, lane, cycles, latency=None):
         """The lane's next short relock reports lock exactly cycles after its phy_rx_eidle falls.
 

@@ -30,6 +30,7 @@ from olv_flows import (
     l1_bound,
     make_pair,
     negotiation_bound,
+    sent_blocks,
     settle_and_compare,
     stop_traffic,
     training_bound,
@@ -45,7 +46,7 @@ NAK_QUIESCE = 3
 
 
 def sent(port, block_type, since=0):
-    return [block for cycle, block, _ in port.tx_blocks if block.type == block_type and cycle >= since]
+    return [block for _, block in sent_blocks(port, block_type, since)]
 
 
 async def check_not_in_l1(bench):

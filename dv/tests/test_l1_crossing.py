@@ -14,7 +14,6 @@ from olv_const import (
     IRQ_L1_ABANDONED,
     IRQ_L1_ENTERED,
     LINK_L0,
-    NUM_LANES,
     REG_CMD,
     REG_IRQ_STATUS,
     REG_L1_IDLE,
@@ -28,10 +27,12 @@ from olv_flows import (
     LONG_IDLE,
     bring_up,
     burst,
+    first_sent,
     in_l1_phy,
     l1_bound,
     make_pair,
     negotiation_bound,
+    sent_blocks,
     settle_and_compare,
     training_bound,
     wait_l1,
@@ -56,10 +57,6 @@ CASES = ("two or more cycles before", "one cycle before", "in the cycle of", "af
 
 TIES = [(0, 1), (1, 0), (0, 0), (1, 1)]
 WIDTHS = [WIDTH_X8, WIDTH_X4, WIDTH_X2]
-
-
-def sent(port, block_type, since):
-    return [(cycle, block) for cycle, block, _ in port.tx_blocks if block.type == block_type and cycle >= since]
 
 
 def received(port, block_type, since):
@@ -103,11 +100,11 @@ class End:
         self.rise = watch.rise.get(port.name)
         self.fall = watch.fall.get(port.name)
         self.ack = watch.ack.get(port.name)
-        self.request = first(sent(port, BT_L1REQ, since))
+        self.request = first_sent(port, BT_L1REQ, since)
         self.arrival = first(received(port, BT_L1REQ, since))
-        self.acks = [cycle for cycle, _ in sent(port, BT_L1ACK, since)]
-        self.naks = [(cycle, block.field("reason")) for cycle, block in sent(port, BT_L1NAK, since)]
-        self.eidle = first([entry for entry in sent(port, BT_EIDLE, since) if entry[1].field("eidle_l1")])
+        self.acks = [cycle for cycle, _ in sent_blocks(port, BT_L1ACK, since)]
+        self.naks = [(cycle, block.field("reason")) for cycle, block in sent_blocks(port, BT_L1NAK, since)]
+        self.eidle = first([entry for entry in sent_blocks(port, BT_EIDLE, since) if entry[1].field("eidle_l1")])
         self.eidle_arrival = first([entry for entry in received(port, BT_EIDLE, since) if entry[1].field("eidle_l1")])
         self.irq = None
 
@@ -249,7 +246,7 @@ async def calibrate(bench, model, requester):
     start = await expire_idle_timers(bench, [requester], watch)
     try:
         await entered(bench, [requester], watch)
-        await bench.wait_until(lambda: sent(answerer, BT_L1NAK, start), l1_bound(bench), "L1NAK")
+        await bench.wait_until(lambda: sent_blocks(answerer, BT_L1NAK, start), l1_bound(bench), "L1NAK")
         await bench.wait_until(lambda: requester.name in watch.fall, HS_TIMEOUT, "requester back in L0")
     finally:
         bench.hooks.remove(watch)
@@ -258,11 +255,11 @@ async def calibrate(bench, model, requester):
     if not irq & IRQ_L1_ABANDONED:
         raise CheckError("port %s: IRQ_STATUS 0x%03x after L1NAK, expected bit 8" % (requester.name, irq))
     await bench.write(requester, REG_IRQ_STATUS, IRQ_ALL)
-    nak_cycle, nak = sent(answerer, BT_L1NAK, start)[0]
+    nak_cycle, nak = sent_blocks(answerer, BT_L1NAK, start)[0]
     if nak.field("reason") != NAK_DISABLED:
         raise CheckError("port %s answered with L1NAK reason %d, L1_EN clear" % (answerer.name, nak.field("reason")))
     arrival = first(received(answerer, BT_L1REQ, start))
-    request = first(sent(requester, BT_L1REQ, start))
+    request = first_sent(requester, BT_L1REQ, start)
     await settle_and_compare(bench, model, 200, FULL, hold=0)
     return nak_cycle - arrival, request - watch.ack[requester.name]
 
@@ -345,7 +342,7 @@ async def l1_request_spacing(dut, ties, width):
 
     # the PHY keeps these latencies at every relock, so each point steps the spacing by one cycle
     for channel in (bench.channel_ab, bench.channel_ba):
-        channel.hold_latency({lane: channel.latency[lane] for lane in range(NUM_LANES)})
+        channel.hold_present_latency()
         bench.log.info("%s lane latencies %s", channel.name, channel.latency)
 
     calibration = {port.name: [None, None] for port in bench.ports}

@@ -32,9 +32,11 @@ from olv_flows import (
     bring_up,
     build_names,
     burst,
+    first_sent,
     l1_bound,
     make_pair,
     negotiation_bound,
+    sent_blocks,
     settle_and_compare,
     stop_traffic,
     training_bound,
@@ -64,17 +66,6 @@ SHORT_IDLE = 200
 KINDS = {"x8_down": (WIDTH_X8, WIDTH_X4), "x4_up": (WIDTH_X4, WIDTH_X8)}
 if all(Build.named(name).has_x2 for name in build_names()):
     KINDS["x4_down"] = (WIDTH_X4, WIDTH_X2)
-
-
-def first_sent(port, block_type, since):
-    for cycle, block, _ in port.tx_blocks:
-        if cycle >= since and block.type == block_type:
-            return cycle
-    return None
-
-
-def blocks_sent(port, block_type, since):
-    return [(cycle, block) for cycle, block, _ in port.tx_blocks if cycle >= since and block.type == block_type]
 
 
 class Attempt:
@@ -298,12 +289,12 @@ class Sweep:
     def check_blocks(self, attempt):
         bench = self.bench
         for port in bench.ports:
-            if blocks_sent(port, BT_EIDLE, attempt.start):
+            if sent_blocks(port, BT_EIDLE, attempt.start):
                 attempt.problems.append("port %s sent EIDLE" % port.name)
         a, b = bench.a, bench.b
         if self.case == "requester":
-            answers = blocks_sent(b, BT_L1ACK, attempt.start)
-            reasons = [block.field("reason") for _, block in blocks_sent(b, BT_L1NAK, attempt.start)]
+            answers = sent_blocks(b, BT_L1ACK, attempt.start)
+            reasons = [block.field("reason") for _, block in sent_blocks(b, BT_L1NAK, attempt.start)]
             if answers:
                 attempt.problems.append("stimulus: port B answered L1ACK, so A's L1REQ reached it before its WREQ "
                                         "went out")
@@ -313,12 +304,12 @@ class Sweep:
             if attempt.own is None and reasons:
                 attempt.problems.append("port B sent L1NAK reasons %s without an L1REQ from A" % reasons)
         else:
-            if blocks_sent(b, BT_L1NAK, attempt.start):
+            if sent_blocks(b, BT_L1NAK, attempt.start):
                 attempt.problems.append("port B answered L1NAK")
             if first_sent(a, BT_L1REQ, attempt.start) is None:
                 attempt.problems.append("stimulus: port A sent no L1REQ")
         # a WREQ handled on arrival is answered before the initiator's response timer runs out
-        requests = len(blocks_sent(self.initiator, BT_WREQ, attempt.start))
+        requests = len(sent_blocks(self.initiator, BT_WREQ, attempt.start))
         if requests != 1:
             attempt.problems.append("port %s sent %d WREQ blocks for one negotiation" % (self.initiator.name, requests))
         if attempt.own is not None and attempt.own != attempt.quiesce_rise + self.grant_offset:
@@ -480,7 +471,7 @@ async def wreq_around_own_grant(dut, case, kind):
 
     # Hold every lane at the latency of this training, so each attempt meets the same lane alignment.
     for channel in (bench.channel_ab, bench.channel_ba):
-        channel.hold_latency({lane: channel.latency[lane] for lane in range(8)})
+        channel.hold_present_latency()
     bench.log.info("lane latencies A->B %s, B->A %s", bench.channel_ab.latency, bench.channel_ba.latency)
 
     sweep = Sweep(bench, model, case, kind)

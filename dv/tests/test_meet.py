@@ -31,6 +31,7 @@ from olv_flows import (
     l0s_possible,
     make_pair,
     negotiation_bound,
+    sent_blocks,
     settle_and_compare,
     training_bound,
     wait_trained,
@@ -39,7 +40,7 @@ from olv_link import CheckError
 
 
 def blocks_since(port, block_type, cycle):
-    return [block for when, block, _ in port.tx_blocks if block.type == block_type and when >= cycle]
+    return [block for _, block in sent_blocks(port, block_type, cycle)]
 
 
 async def change_width(bench, model, port, target):

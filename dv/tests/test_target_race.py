@@ -19,13 +19,14 @@ from olv_flows import (
     bring_up,
     make_pair,
     negotiation_bound,
+    sent_blocks,
     settle_and_compare,
 )
 from olv_link import CheckError
 
 
 def blocks_since(port, block_type, cycle):
-    return [block for when, block, _ in port.tx_blocks if block.type == block_type and when >= cycle]
+    return [block for _, block in sent_blocks(port, block_type, cycle)]
 
 
 @cocotb.test()

@@ -290,7 +290,7 @@ async def skew_beyond_window(dut, lane):
     latencies = {other: base for other in range(8)}
     latencies[lane] = base + 3
     bench.channel_ab.hold_latency(latencies)
-    bench.channel_ba.hold_latency({other: bench.channel_ba.latency[other] for other in range(8)})
+    bench.channel_ba.hold_present_latency()
     model.fail_lanes("A", [lane])
     await bring_up(bench, model)
     status = await bench.status(bench.b)
