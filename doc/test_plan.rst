@@ -675,6 +675,27 @@ Tests
        from 3 cycles before the access phase, the flit completes during the
        hold and must be dropped and reported, with the ``CNT_DROP``
        increase equal to the model's drops.
+   * - ``test_guard``
+     - ``l0s_entry_guard``, ``l1_entry_guard``
+     - The guard period, read from one port's transmit pins in every cycle,
+       on L0s entry of port A at x8, x4 and x2, and on L1 entry at x8, x4
+       and x2 at the requester (A) and at the answering end (B). Every lane
+       that leaves use must carry the EIDLE with its target, then exactly 8
+       IDLE slots, and be in electrical idle from the next cycle. It must be
+       requested in P0 until then and in P1 (P0s for L0s) from that cycle on.
+       The specification gives no cycle for the request, and we read "then
+       go to electrical idle and P1" as one step. Lanes already out of use
+       must stay idle, for 16 cycles after the guard. In the build without
+       L0s, port A must send no EIDLE and keep its lanes out of electrical
+       idle for ``L0S_IDLE`` + 122 idle cycles.
+   * - ``test_downshift_guard``
+     - ``downshift_guard``
+     - The same reading on a downshift from x8 to x4, x8 to x2 and x4 to x2
+       by A or by B under traffic. The dropped lanes must carry the MARKER
+       with the new width, then exactly 8 IDLE slots, then electrical idle
+       and P1. The MARKER must also be on the lanes that stay in use, which
+       stay out of electrical idle and in P0. Both runs are known, because
+       the dropped lanes carry 9 IDLE slots after the MARKER in every case.
 
 Most runs use ``LANE_W`` 40. Every shipped build also runs
 ``test_x8_traffic`` at ``LANE_W`` 320.
