@@ -50,8 +50,9 @@ by module and case.
        loss of lock before the EIDLE or MARKER that announced it has been
        decoded, so L0s, L1 and downshifts turn into fault retraining.
      - high
-     - An 8-cycle guard of IDLE before electrical idle on every lane taken
-       out of use, and lane status delayed by the lane's deskew delay.
+     - A guard of IDLE slots before electrical idle on every lane taken out
+       of use (8 after an EIDLE, 9 after a MARKER and 10 after the last CFG
+       of a training), and lane status delayed by the lane's deskew delay.
      - ``test_l0s``, ``test_l1`` and ``test_width`` with lane latencies
        drawn across the whole window at every lock.
    * - 4

@@ -723,8 +723,9 @@ On leaving, the transmit width is the receive width reported in the peer's
 latest CFG, and the peer's capabilities and tie-break are kept from it
 (``STATUS`` bits 13 and 14). The two directions can settle at different
 widths. The first slot at the new transmit width follows the last CFG. Transmit
-lanes outside the transmit width and receive lanes outside the receive width
-go to P1, transmit lanes through the guard period.
+lanes outside the transmit width carry IDLE in the 10 slots after the last
+CFG (their guard period), and then go to electrical idle and P1. Receive
+lanes outside the receive width go to P1.
 ``ll_link_up`` rises, ``IRQ_STATUS`` bit 0 is set, and the width engine
 starts a width change toward ``TARGET_WIDTH`` if the transmit width differs.
 ``CFG_TIMEOUT`` expiring in configuration takes the port to LINK_DOWN.
@@ -783,8 +784,8 @@ A negotiation that ends without a MARKER sets ``IRQ_STATUS`` bit 4, adds
 one to ``CNT_WIDTH_FAIL``, powers down any lane it woke, and leaves the
 transmit width as it was.
 
-On a downshift the lanes that are dropped carry IDLE for the guard period
-of 8 cycles after the MARKER, and then go to electrical idle and P1.
+On a downshift the lanes that are dropped carry IDLE in the 9 slots after
+the MARKER (their guard period), and then go to electrical idle and P1.
 
 On an upshift the initiator requests P0 on the new lanes when it sends the
 first WREQ. Once a new lane reports P0, it carries TRAIN in every slot
@@ -1013,7 +1014,8 @@ times out it also returns to L0 and releases the link layer. Any other WREQ
 that reaches a port after its commit point is ignored.
 
 Once an end has sent EIDLE with target L1, its transmit lanes carry IDLE
-for the guard period, then go to electrical idle and are requested in P1.
+in the 8 slots after the EIDLE (the guard period), then go to electrical
+idle and are requested in P1.
 This always completes, even if training starts meanwhile, and such a
 training sends its first TRAIN only after every transmit lane has reported
 P1. The peer, which may already be in L1 with its receive lanes in P1, can

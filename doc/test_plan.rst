@@ -524,13 +524,13 @@ Tests
    * -
      - ``upshift_in_downshift_guard``
      - A downshift from x8 to x4, after which ``TARGET_WIDTH`` takes x8 in
-       each cycle of the dropped lanes' guard period and in the first cycle
-       after it, from port A and from port B. The write is placed on the
-       cycle through the APB pins and its timing is corrected from one try
-       to the next until it lands. The initiator holds its flits between
-       its two WREQs, so the upshift WREQ is not held back by a flit. Every
-       upshift must get WACK and reach x8 at both ends, with the link in L0
-       throughout and every flit delivered once and in order.
+       each of the 9 cycles of the dropped lanes' guard period, from port A
+       and from port B. The write is placed on the cycle through the APB pins
+       and its timing is corrected from one try to the next until it lands.
+       The initiator holds its flits between its two WREQs, so the upshift
+       WREQ is not held back by a flit. Every upshift must get WACK and
+       reach x8 at both ends, with the link in L0 throughout and every flit
+       delivered once and in order.
    * - ``test_stale_cfg``
      - ``stale_cfg_after_restart``
      - The specification's model-checked case of a stale CFG. Port A's
@@ -677,12 +677,13 @@ Tests
        increase equal to the model's drops.
    * - ``test_guard``
      - ``l0s_entry_guard``, ``l1_entry_guard``
-     - The guard period, read from one port's transmit pins in every cycle,
-       on L0s entry of port A at x8, x4 and x2, and on L1 entry at x8, x4
-       and x2 at the requester (A) and at the answering end (B). Every lane
-       that leaves use must carry the EIDLE with its target, then exactly 8
-       IDLE slots, and be in electrical idle from the next cycle. It must be
-       requested in P0 until then and in P1 (P0s for L0s) from that cycle on.
+     - The guard period of L0s and L1 entry, read from one port's transmit
+       pins in every cycle, on L0s entry of port A at x8, x4 and x2, and on
+       L1 entry at x8, x4 and x2 at the requester (A) and at the answering
+       end (B). Every lane that leaves use must carry the EIDLE with its
+       target, then exactly 8 IDLE slots, and be in electrical idle from the
+       next cycle. It must be requested in P0 until then and in P1 (P0s for
+       L0s) from that cycle on.
        The specification gives no cycle for the request, and we read "then
        go to electrical idle and P1" as one step. Lanes already out of use
        must stay idle, for 16 cycles after the guard. In the build without
@@ -692,10 +693,10 @@ Tests
      - ``downshift_guard``
      - The same reading on a downshift from x8 to x4, x8 to x2 and x4 to x2
        by A or by B under traffic. The dropped lanes must carry the MARKER
-       with the new width, then exactly 8 IDLE slots, then electrical idle
-       and P1. The MARKER must also be on the lanes that stay in use, which
-       stay out of electrical idle and in P0. Both runs are known, because
-       the dropped lanes carry 9 IDLE slots after the MARKER in every case.
+       with the new width, then exactly 9 IDLE slots, and be in electrical
+       idle and requested in P1 from the 10th cycle after the MARKER. The
+       MARKER must also be on the lanes that stay in use, which stay out of
+       electrical idle and in P0.
 
 Most runs use ``LANE_W`` 40. Every shipped build also runs
 ``test_x8_traffic`` at ``LANE_W`` 320.
@@ -791,8 +792,7 @@ Cover points
    * - Flits lost to a fault both reported and unreported (sent while no
        receive lane was locked) in one run
      - ``fts_count_too_small``
-   * - Upshift WREQ in each cycle of the downshift guard and the first
-       after, from each end
+   * - Upshift WREQ in each cycle of the downshift guard, from each end
      - ``upshift_in_downshift_guard``
    * - CFG taken on 7 of 8 and 3 of 4 lanes, refused on 4 of 8 and 2 of 4,
        and a lane lost in configuration
