@@ -5,7 +5,11 @@ from olv_const import BLOCK_NAME, LANES_OF_WIDTH, PS_P0
 from olv_flows import FULL, negotiation_bound, settle_and_compare
 from olv_link import CheckError
 
-GUARD_CYCLES = 8
+# IDLE slots after the block that starts a guard (interface specification,
+# L0s Entry, L1 Commit point and Width change Initiator)
+EIDLE_GUARD_SLOTS = 8
+MARKER_GUARD_SLOTS = 9
+
 # cycles after the guard in which the lanes are still watched
 SETTLE_CYCLES = 16
 POWER_NAME = {0: "P0", 1: "P0s", 2: "P1", 3: "off"}
@@ -38,13 +42,14 @@ class Sample:
 
 
 class TransmitProbe:
-    """One port's transmit pins in every cycle, up to SETTLE_CYCLES after the guard that starts at the first
-    block_type on lane 0."""
+    """One port's transmit pins in every cycle, up to SETTLE_CYCLES after the guard of guard_slots IDLE slots
+    that starts at the first block_type on lane 0."""
 
-    def __init__(self, bench, port, block_type):
+    def __init__(self, bench, port, block_type, guard_slots):
         self.bench = bench
         self.port = port
         self.block_type = block_type
+        self.guard_slots = guard_slots
         self.samples = []
         self.start = None
         self.done = False
@@ -56,7 +61,7 @@ class TransmitProbe:
         if self.start is None:
             if not sample.eidle & 1 and sample.ctrl & 1 and sample.word & 0xFF == self.block_type:
                 self.start = len(self.samples) - 1
-        elif len(self.samples) - self.start > GUARD_CYCLES + 1 + SETTLE_CYCLES:
+        elif len(self.samples) - self.start > self.guard_slots + 1 + SETTLE_CYCLES:
             self.stop()
 
     def stop(self):
@@ -79,6 +84,7 @@ def guard_problems(bench, probe, leaving, staying, field, expected, power):
     at the expected value on every lane that leaves or stays in use.
     """
     lane_w = bench.lane_w
+    guard = probe.guard_slots
     window = probe.window()
     first = window[0]
     start = first.cycle
@@ -92,7 +98,7 @@ def guard_problems(bench, probe, leaving, staying, field, expected, power):
             problems.append("lane %d carries %s (%s) in cycle %d, expected %s with %s %d"
                             % (lane, first.describe(lane, lane_w), block, start, name, field, expected))
 
-    # leaving lanes: 8 IDLE slots, then electrical idle with the power request
+    # leaving lanes: the guard's IDLE slots, then electrical idle with the power request
     for lane in lane_list(leaving):
         bit = 1 << lane
         slots = 0
@@ -100,7 +106,7 @@ def guard_problems(bench, probe, leaving, staying, field, expected, power):
             if sample.describe(lane, lane_w) != "IDLE":
                 break
             slots += 1
-        if slots != GUARD_CYCLES:
+        if slots != guard:
             if 1 + slots < len(window):
                 after = window[1 + slots]
                 then = "then %s in cycle %d" % (after.describe(lane, lane_w), after.cycle)
@@ -108,13 +114,13 @@ def guard_problems(bench, probe, leaving, staying, field, expected, power):
                 then = "up to the end of the watch"
             problems.append("lane %d: %d IDLE slots after the %s of cycle %d, %s" % (lane, slots, name, start, then))
             continue
-        for sample in window[1 + GUARD_CYCLES:]:
+        for sample in window[1 + guard:]:
             if not sample.eidle & bit:
                 problems.append("lane %d out of electrical idle in cycle %d, %d cycles after the %s"
                                 % (lane, sample.cycle, sample.cycle - start, name))
                 break
         for offset, sample in enumerate(window):
-            wanted = PS_P0 if offset <= GUARD_CYCLES else power
+            wanted = PS_P0 if offset <= guard else power
             if sample.power(lane) != wanted:
                 problems.append("lane %d requested in %s in cycle %d, %d cycles after the %s, expected %s"
                                 % (lane, POWER_NAME[sample.power(lane)], sample.cycle, offset, name,
@@ -153,7 +159,7 @@ def check_guard(bench, probe, what, leaving, staying, field, expected, power):
         raise CheckError("port %s, %s: %s" % (probe.port.name, what, "; ".join(problems)))
     bench.log.info("port %s, %s: %s in cycle %d, lanes %s carry %d IDLE slots and are in electrical idle "
                    "and requested in %s from cycle %d", probe.port.name, what, BLOCK_NAME[probe.block_type],
-                   start, lane_list(leaving), GUARD_CYCLES, POWER_NAME[power], start + GUARD_CYCLES + 1)
+                   start, lane_list(leaving), probe.guard_slots, POWER_NAME[power], start + probe.guard_slots + 1)
 
 
 def lanes_of(width):

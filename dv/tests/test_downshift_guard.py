@@ -1,10 +1,10 @@
-"""Guard period of the lanes that a downshift drops, measured cycle by cycle at the pins."""
+"""Guard period of the lanes that a downshift drops, 9 IDLE slots after the MARKER, read cycle by cycle at the pins."""
 
 import cocotb
 
 from olv_const import BT_MARKER, PS_P1, WIDTH_NAME, WIDTH_X2, WIDTH_X4, WIDTH_X8
 from olv_flows import FULL, bring_up, make_pair, negotiation_bound, settle_and_compare
-from olv_pins import TransmitProbe, change_width, check_guard, lanes_of
+from olv_pins import MARKER_GUARD_SLOTS, TransmitProbe, change_width, check_guard, lanes_of
 
 SHIFTS = {"x8_to_x4": (WIDTH_X8, WIDTH_X4), "x8_to_x2": (WIDTH_X8, WIDTH_X2), "x4_to_x2": (WIDTH_X4, WIDTH_X2)}
 
@@ -23,7 +23,7 @@ async def downshift_guard(dut, shift, initiator):
     # out of the guard of the change before
     await bench.cycles(bench.rng.randint(40, 80))
 
-    probe = TransmitProbe(bench, port, BT_MARKER)
+    probe = TransmitProbe(bench, port, BT_MARKER, MARKER_GUARD_SLOTS)
     await bench.set_target(port, new)
     model.width_change(port.name, new)
     await bench.wait_until(lambda: probe.done, negotiation_bound(bench, upshift=False),

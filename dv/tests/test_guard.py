@@ -32,7 +32,7 @@ from olv_flows import (
     wake_and_check,
 )
 from olv_link import CheckError
-from olv_pins import TransmitProbe, change_width, check_guard, lanes_of
+from olv_pins import EIDLE_GUARD_SLOTS, TransmitProbe, change_width, check_guard, lanes_of
 
 WIDTHS = {"x8": WIDTH_X8, "x4": WIDTH_X4, "x2": WIDTH_X2}
 
@@ -52,7 +52,7 @@ async def l0s_entry_guard(dut, width):
     a.source.set_rate(1.0, limit=a.source.taken_total + bench.rng.randint(5, 40))
     await bench.wait_until(lambda: burst_done(a), 2000, "burst from port A")
 
-    probe = TransmitProbe(bench, a, BT_EIDLE)
+    probe = TransmitProbe(bench, a, BT_EIDLE, EIDLE_GUARD_SLOTS)
     if not l0s_possible(bench, a):
         await bench.cycles(entry_bound(bench) + 50)
         probe.stop()
@@ -96,7 +96,7 @@ async def l1_entry_guard(dut, end, width):
     port = bench.a if end == "requester" else bench.b
     await burst(bench)
 
-    probe = TransmitProbe(bench, port, BT_EIDLE)
+    probe = TransmitProbe(bench, port, BT_EIDLE, EIDLE_GUARD_SLOTS)
     await stop_traffic(bench)
     await bench.wait_until(lambda: probe.done, l1_bound(bench), "EIDLE and guard at port %s" % port.name)
     check_guard(bench, probe, "L1 entry at %s as %s" % (width, end), lanes_of(code), 0, "eidle_l1", 1, PS_P1)
