@@ -298,9 +298,7 @@ Tests
        ``make test`` measured 63 cycles for the flit and 64 for the other
        two, against the bound of 108 and past the 62 of one timeout. Both
        ends must then be in L0 with ``CNT_RETRAIN`` one higher and every
-       flit delivered. The runs are marked known while the power checker's
-       committed bound asserts ``L1_HS_TIMEOUT`` + 16, which this case
-       exceeds.
+       flit delivered.
    * - ``test_l1_crossing``
      - ``l1_request_spacing``
      - Both L1 idle timers expire in one cycle, because ``L1_IDLE`` is

@@ -197,8 +197,8 @@ module olv_lpm_power #(
                         !rx_exit_fail && (retrain_now || tx_exit_fail);
 
   // guard period is over after this cycle unless new lanes leave use
-  // A lane stays on for one cycle after it leaves use, and the guard counts
-  // from the next cycle, so it carries IDLE for GUARD_CYCLES cycles in all.
+  // A lane stays on for a cycle after it leaves use and the guard counts from
+  // the next, so GUARD_CYCLES IDLE slots follow an EIDLE and one more a MARKER.
   wire [NUM_LANES-1:0] leaving = in_use_prev_reg & ~in_use_reg;
   wire guard_over = (guard_count_reg <= 4'd1) && !(|leaving);
 

@@ -82,7 +82,7 @@ async def target_written_during_negotiation(dut, second):
     await bench.check_drop_counters()
 
 
-GUARD_CYCLES = 8
+GUARD_SLOTS = 9
 
 
 def first_after(port, block_type, cycle, **fields):
@@ -93,14 +93,14 @@ def first_after(port, block_type, cycle, **fields):
 
 
 @cocotb.test()
-@cocotb.parametrize(initiator=["A", "B"], offset=list(range(1, GUARD_CYCLES + 2)))
+@cocotb.parametrize(initiator=["A", "B"], offset=list(range(1, GUARD_SLOTS + 1)))
 async def upshift_in_downshift_guard(dut, initiator, offset):
     """TARGET_WIDTH takes x8 offset cycles after the MARKER of a downshift to x4.
 
-    Offsets 1 to 8 fall in the guard period of the dropped lanes and 9 is
-    the first cycle after it. The upshift must be granted and both ends
-    switch at its MARKER with nothing lost. Flits run in both directions,
-    except from the initiator between its two WREQs.
+    Offsets 1 to 9 are the cycles of the dropped lanes' guard period. The
+    upshift must be granted and both ends switch at its MARKER with nothing
+    lost. Flits run in both directions, except from the initiator between its
+    two WREQs.
     """
     bench, model = await make_pair(dut, variant=300 + offset + 20 * (initiator == "B"))
     await bring_up(bench, model)
