@@ -1391,6 +1391,10 @@ Where requests meet
    * - WREQ meets an L1 handshake
      - The width change wins before the commit point (see L1). An L1REQ
        that meets a negotiation gets L1NAK (reason 2).
+   * - A width negotiation starts, in either role, in the cycle the port
+       receives L1REQ in L0 or its L1 idle timer expires
+     - The negotiation goes on. The L1REQ gets L1NAK (reason 2), and the
+       timer enters nothing.
    * - L1REQ crosses the peer's upshift WREQ
      - The upshifting end answers L1NAK, the requester abandons L1 on the
        WREQ, and the upshift completes

@@ -451,7 +451,12 @@ module olv_lpm_width #(
   assign rx_arm_width = rsp_width_reg;
   assign rx_arm_tag = rsp_tag_reg;
 
-  assign width_busy = ini_running || (rsp_state_reg == RSP_LANES) ||
+  // A negotiation start or a WREQ taken in this cycle already counts as busy.
+  // The L1 unit decides in the same cycle, and from our registered state
+  // alone it would enter L1_ENTRY or accept an L1REQ as the negotiation starts.
+  wire width_start = ini_start || rsp_request;
+
+  assign width_busy = ini_running || width_start || (rsp_state_reg == RSP_LANES) ||
       (rsp_state_reg == RSP_DESKEW) || rsp_send_reg || deadline_on || rx_arm || rx_armed;
 
 endmodule

@@ -136,6 +136,7 @@ module olv_mtl_req #(
   wire [        NUM_TAGS-1:0] timeout_mark_next;
   wire [        NUM_TAGS-1:0] reset_mark_next;
   wire [NUM_TAGS*LIMIT_W-1:0] age_next;
+  wire [        NUM_TAGS-1:0] timeout_marked;
   wire [        NUM_TAGS-1:0] free_tags;
   wire [        NUM_TAGS-1:0] alloc_one_hot;
   wire [           TAG_W-1:0] alloc_tag;
@@ -192,6 +193,10 @@ module olv_mtl_req #(
   wire                        rsp_atomic;
 
   // local answers from the tag table
+  reg                         reset_any_reg;
+  reg                         timeout_any_reg;
+  wire                        reset_any_next;
+  wire                        timeout_any_next;
   wire                        reset_any;
   wire                        timeout_any;
   wire                        tag_wait;
@@ -374,8 +379,18 @@ module olv_mtl_req #(
   assign rsp_bad = rsp_taken && !rsp_quarantined && !rsp_deliverable;
 
   // local answers from the tag table, lowest tag first
-  assign reset_any = |reset_mark_reg;
-  assign timeout_any = |timeout_mark_reg;
+  // Whether any mark is set is registered, from the marks' next values, so
+  // that it equals the OR of the marks in every cycle. The OR of 256 marks
+  // would otherwise sit on rsp_room and so on m_rx_ready. A link load comes
+  // late from the tag lookup, so for the timeout marks it only picks between
+  // ORs formed ahead of it. This relies on a link load and a tag load never
+  // coming in the same cycle.
+  assign reset_any_next = |reset_mark_next;
+  assign timeout_any_next = !tl_flushed && (load_tag ? |(timeout_marked & ~local_one_hot) :
+                                            (load_link ? |(timeout_marked & ~rsp_one_hot) :
+                                             |timeout_marked));
+  assign reset_any = reset_any_reg;
+  assign timeout_any = timeout_any_reg;
   assign tag_wait = reset_any || timeout_any;
   assign local_one_hot = reset_any ? lowest_one(reset_mark_reg) : lowest_one(timeout_mark_reg);
   assign local_tag = one_hot_index(local_one_hot);
@@ -506,11 +521,11 @@ module olv_mtl_req #(
       assign quarantined_next[tag] = !tl_flushed &&
                                      ((local_here && !reset_any) ||
                                       (quarantined_reg[tag] && !late_here));
+      assign timeout_marked[tag] = timeout_mark_reg[tag] || (aging && (age_step >= {1'b0, limit}));
       assign reset_mark_next[tag] = !local_here &&
                                     (reset_mark_reg[tag] || (tl_flushed && outstanding_reg[tag]));
       assign timeout_mark_next[tag] = !tl_flushed && !local_here && !deliver_here &&
-                                      (timeout_mark_reg[tag] ||
-                                       (aging && (age_step >= {1'b0, limit})));
+                                      timeout_marked[tag];
       assign age_next[tag*LIMIT_W+:LIMIT_W] = alloc_here ? {LIMIT_W{1'b0}} :
                                               ((aging && (age != LIMIT_MAX)) ?
                                                age_step[LIMIT_W-1:0] : age);
@@ -538,11 +553,15 @@ module olv_mtl_req #(
       quarantined_reg  <= {NUM_TAGS{1'b0}};
       timeout_mark_reg <= {NUM_TAGS{1'b0}};
       reset_mark_reg   <= {NUM_TAGS{1'b0}};
+      timeout_any_reg  <= 1'b0;
+      reset_any_reg    <= 1'b0;
     end else begin
       outstanding_reg  <= outstanding_next;
       quarantined_reg  <= quarantined_next;
       timeout_mark_reg <= timeout_mark_next;
       reset_mark_reg   <= reset_mark_next;
+      timeout_any_reg  <= timeout_any_next;
+      reset_any_reg    <= reset_any_next;
     end
   end
 
