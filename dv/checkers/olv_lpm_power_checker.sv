@@ -777,3 +777,48 @@ bind olv_lpm olv_lpm_progress_checker u_progress_checker (
     .presp_grant         (src_grant[`OLV_SRC_PRESP]),
     .presp_msg           (src_msg[`OLV_SRC_PRESP*`OLV_MSG_W+:`OLV_MSG_W])
 );
+
+// Width negotiation against L1 entry. The two units decide in the same
+// cycle, each from the other's registered state, so the checker takes both
+// decisions from inside the port.
+module olv_lpm_meet_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       ini_start,
+    input logic       rsp_new,
+    input logic       l1_enter,
+    input logic [2:0] link_state,
+    input logic [2:0] link_state_next
+);
+
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire checking = rst_n && reset_seen;
+
+  // a negotiation starts in either role, and L1_ENTRY is entered
+  wire width_start = ini_start || rsp_new;
+  wire entry_start = l1_enter ||
+      (link_state == `OLV_LINK_L0 && link_state_next == `OLV_LINK_L1_ENTRY);
+
+  a_no_entry_at_width_start :
+  assert property (@(posedge clk) disable iff (!checking) !(width_start && entry_start));
+
+endmodule
+
+bind olv_lpm olv_lpm_meet_checker u_meet_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ini_start      (u_width.ini_start),
+    .rsp_new        (u_width.rsp_new),
+    .l1_enter       (u_power.l1_enter),
+    .link_state     (u_power.link_state_reg),
+    .link_state_next(u_power.link_state_next)
+);
