@@ -462,9 +462,18 @@ module power_lanes #(
     end
   end
 
+  // L1_ENTRY is entered only while both width roles are idle, which includes
+  // the cycle of a negotiation start. A start in the entry cycle would show
+  // in the first cycle of L1_ENTRY as a WREQ or width response requested, or
+  // as receive lanes woken.
+  reg last_in_l0 = 1'b0;
+  always @(posedge clk) last_in_l0 <= rst_n && in_l0;
+
 `ifdef CHECK_STATES
   always @(*) begin
     if (started && rst_n) begin
+      if (in_entry && last_in_l0) assert (!wreq_req && !wresp_req && width_rx_wake == 8'h00);
+
       // requests by link state
       if (in_disabled) assert (&tx_off && &rx_off);
       if (in_training) assert (&rx_p0 && &(tx_p0 | tx_p1));
