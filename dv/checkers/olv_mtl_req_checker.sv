@@ -46,6 +46,8 @@ module olv_mtl_req_checker #(
     input logic [          NUM_TAGS-1:0] quarantined_reg,
     input logic [          NUM_TAGS-1:0] timeout_mark_reg,
     input logic [          NUM_TAGS-1:0] reset_mark_reg,
+    input logic                          timeout_any_reg,
+    input logic                          reset_any_reg,
     input logic [          NUM_TAGS-1:0] free_tags,
     input logic [  $clog2(NUM_TAGS)-1:0] alloc_tag,
     input logic                          accept_send,
@@ -171,6 +173,13 @@ module olv_mtl_req_checker #(
 
   a_one_mark :
   assert property ((timeout_mark_reg & reset_mark_reg) == '0);
+
+  // the registered flags stand in for the OR of each mark set
+  a_timeout_any :
+  assert property (timeout_any_reg == (timeout_mark_reg != '0));
+
+  a_reset_any :
+  assert property (reset_any_reg == (reset_mark_reg != '0));
 
   a_free_tags :
   assert property (free_tags == ~(outstanding_reg | quarantined_reg));
@@ -338,6 +347,8 @@ bind olv_mtl_req olv_mtl_req_checker #(
     .quarantined_reg (quarantined_reg),
     .timeout_mark_reg(timeout_mark_reg),
     .reset_mark_reg  (reset_mark_reg),
+    .timeout_any_reg (timeout_any_reg),
+    .reset_any_reg   (reset_any_reg),
     .free_tags       (free_tags),
     .alloc_tag       (alloc_tag),
     .accept_send     (accept_send),
