@@ -169,10 +169,16 @@ if {$top eq "olv_port"} {
     lpm_ll           {u_lpm/ll_quiesce_req u_lpm/ll_link_up u_lpm/ll_rx_drop} {u_rpl/*/*}
   }
 
-  # Paths that start at a flop or RAM macro of the port are reported apart
-  # from those that start at its inputs, such as rst_n, whose time at the
-  # boundary rests on the input delay of the constraints.
-  set launch_flops [concat [all_registers -clock_pins] [get_pins {*/clk */rclk}]]
+  # Paths are reported by where they start: at a flop or RAM macro of the
+  # driving block, at one of another block (s_tx_vc comes back as s_tx_ready
+  # through the replay layer), and at the port's inputs, such as rst_n,
+  # whose time at the boundary rests on the input delay of the constraints.
+  # The report takes each kind apart, so that paths from another block never
+  # hide the driving block's own among the worst endpoints.
+  set launch_of [dict create]
+  foreach pin [concat [all_registers -clock_pins] [get_pins {*/clk */rclk}]] {
+    dict lappend launch_of [lindex [split [get_full_name $pin] /] 0] $pin
+  }
   set launch_inputs [all_inputs -no_clocks]
   file mkdir $out_dir/crossings
   set handle [open $out_dir/crossings/classes.txt w]
@@ -194,8 +200,17 @@ if {$top eq "olv_port"} {
       dict set readers $ends $pins
     }
     set through [get_nets $nets]
-    report_checks -from $launch_flops -through $through -to [dict get $readers $ends] -path_count 200 -digits 1 \
-      > $out_dir/crossings/${name}_flops.rpt
+    set driver [lindex [split [lindex $nets 0] /] 0]
+    set launch_other {}
+    dict for {block pins} $launch_of {
+      if {$block ne $driver} {
+        lappend launch_other {*}$pins
+      }
+    }
+    report_checks -from [dict get $launch_of $driver] -through $through -to [dict get $readers $ends] \
+      -path_count 200 -digits 1 > $out_dir/crossings/${name}_flops.rpt
+    report_checks -from $launch_other -through $through -to [dict get $readers $ends] -path_count 200 -digits 1 \
+      > $out_dir/crossings/${name}_through.rpt
     report_checks -from $launch_inputs -through $through -to [dict get $readers $ends] -path_count 200 -digits 1 \
       > $out_dir/crossings/${name}_inputs.rpt
   }

@@ -19,6 +19,31 @@ BUDGETS = {
 
 PATH_COUNT = 10
 
+# Time by which each crossing must be valid at the boundary, in ps from the
+# launching clock edge: the split of the Olivares-MTL, Olivares-RPL and
+# Olivares-LPM interface specifications, section Integration
+SPLIT = {
+    "mtl_rx_ready": 1250,
+    "mtl_rx_ready_ram": 1250,
+    "mtl_tx_vc": 800,
+    "mtl_tx_valid": 1425,
+    "mtl_tx_data": 1425,
+    "rpl_tx_ready": 1350,
+    "rpl_credit": 625,
+    "rpl_rx_valid": 625,
+    "rpl_rx_data": 625,
+    "rpl_tl": 625,
+    "rpl_flit_valid": 625,
+    "rpl_flit_data": 625,
+    "rpl_flit_ready": 625,
+    "rpl_retrain": 625,
+    "rpl_quiesce_ack": 1700,
+    "lpm_tx_ready": 1050,
+    "lpm_rx_valid": 1100,
+    "lpm_rx_data": 600,
+    "lpm_ll": 1100,
+}
+
 # lines of a full path report other than the cells on the path
 PATH_LINE = re.compile(
     r"^(\s+delay\s+time\s+fanout|\s+[-\d.]+\s+[-\d.]+\s+input delay and latency$"
@@ -218,12 +243,14 @@ def crossing_rows(out_dir, top, classes):
             if port not in connections[driver]:
                 raise ReportError("no port %s on %s in the netlist" % (port, driver))
             nets |= connections[driver][port]
-        for launch in ("flops", "inputs"):
+        for launch in ("flops", "through", "inputs"):
             paths = parse_paths((out_dir / "crossings" / ("%s_%s.rpt" % (name, launch))).read_text())
             if not paths:
                 rows.append((name, driver, reader, launch, 0, None, None, None))
                 continue
             for path in paths:
+                if launch != "inputs" and path["start"].startswith(driver + "/") != (launch == "flops"):
+                    raise ReportError("%s path of %s starts at %s" % (launch, name, path["start"]))
                 path["boundary"] = boundary_arrival(path, driver, nets)
             worst = min(paths, key=lambda path: path["slack"])
             latest = max(path["boundary"] for path in paths)
@@ -358,28 +385,40 @@ def report(out_dir, top):
         lines += ["", "paths between the blocks"]
         lines.append(
             "Times in ps from the launching clock edge, at the slow corner, on the paths to the 200 worst "
-            "endpoints of each class, apart for paths that start at a flop or RAM macro of the port and "
-            "at one of its inputs. Boundary: the latest time at which a signal leaves the driving block. "
-            "Allowed: the latest time at the boundary at which every path would still meet the clock."
+            "endpoints of each class, apart for paths that start at a flop or RAM macro of the driving "
+            "block (flops), of another block (through) and at an input of the port (inputs). Boundary: "
+            "the latest time at which a signal leaves the driving block. Allowed: the latest time at the "
+            "boundary at which every path would still meet the clock. Split: the time of the interface "
+            "specifications. A flops row that misses its split fails the target, the other rows are "
+            "only reported."
         )
         lines.append(
-            "%-17s %-4s %-4s %-6s %5s %7s %8s %7s  %s"
-            % ("class", "from", "to", "start", "paths", "slack", "boundary", "allowed", "worst path")
+            "%-17s %-4s %-4s %-7s %5s %7s %8s %7s %5s %-6s  %s"
+            % ("class", "from", "to", "start", "paths", "slack", "boundary", "allowed", "split", "", "worst path")
         )
         classes = crossing_classes(out_dir)
-        has_paths = set()
+        unsplit = [name for name, driver, reader, ports in classes if name not in SPLIT]
+        if unsplit:
+            raise ReportError("no split for %s" % ", ".join(unsplit))
+        has_own = set()
+        missed = []
         for name, driver, reader, launch, number, worst, latest, allowed in crossing_rows(out_dir, top, classes):
             if worst is None:
-                lines.append("%-17s %-4s %-4s %-6s %5d %7s %8s %7s" % (name, driver[2:], reader[2:], launch, 0, "-", "-", "-"))
+                lines.append("%-17s %-4s %-4s %-7s %5d %7s %8s %7s %5d" % (name, driver[2:], reader[2:], launch, 0, "-", "-", "-", SPLIT[name]))
                 continue
-            has_paths.add(name)
+            verdict = "met" if latest <= SPLIT[name] else "MISSED"
+            if launch == "flops":
+                has_own.add(name)
+                if verdict == "MISSED":
+                    missed.append(name)
             lines.append(
-                "%-17s %-4s %-4s %-6s %5d %7.1f %8.1f %7.1f  %s to %s"
-                % (name, driver[2:], reader[2:], launch, number, worst["slack"], latest, allowed, worst["start"], worst["end"])
+                "%-17s %-4s %-4s %-7s %5d %7.1f %8.1f %7.1f %5d %-6s  %s to %s"
+                % (name, driver[2:], reader[2:], launch, number, worst["slack"], latest, allowed, SPLIT[name], verdict,
+                   worst["start"], worst["end"])
             )
-        missing = [name for name, driver, reader, ports in classes if name not in has_paths]
+        missing = [name for name, driver, reader, ports in classes if name not in has_own]
         if missing:
-            raise ReportError("no timed path between the blocks for %s" % ", ".join(missing))
+            raise ReportError("no timed path from the driving block's own flops for %s" % ", ".join(missing))
         lines.append("ports of each class")
         for name, driver, reader, ports in classes:
             lines.append("%-17s %s" % (name, ", ".join(ports)))
@@ -399,6 +438,9 @@ def report(out_dir, top):
     print(text, end="")
     if slack < 0:
         print("negative setup slack")
+        return 1
+    if top == "olv_port" and missed:
+        print("boundary after the split of the interface specifications: %s" % ", ".join(missed))
         return 1
     return 0
 
