@@ -363,6 +363,32 @@ Tests
        train, send EIDLE or set ``IRQ_STATUS`` bit 6, and bit 8 must be set
        at A and, before the grant, at the answering end. An L1REQ that went
        out must get L1NAK reason 2.
+   * - ``test_l1_width_start``
+     - ``width_start_meets_l1``
+     - Port A requests L1 after 300 idle cycles, with B's idle time longer,
+       ``L1_HS_TIMEOUT`` 200 and both link layers acknowledging 12 cycles
+       after the request. A ``TARGET_WIDTH`` write toward x4 is placed cycle
+       by cycle around the meeting cycle, which is the last cycle in L0 of
+       an undisturbed entry of the measured port (the cycle before its
+       ``ll_link_up`` falls). In the answerer case the write goes to B, whose
+       negotiation starts from 6 cycles before to 6 after the cycle it takes
+       A's L1REQ. In the requester case it goes to A around its own timer
+       expiry. In the responder case it goes to B so that its WREQ is on
+       every receive lane of A from 12 cycles before to 6 after A's expiry.
+       Every lane keeps the latency of the first training. Up to the meeting
+       cycle the answering end must send L1NAK reason 2, the requester must
+       send no L1REQ, and the port that starts the negotiation must keep
+       ``ll_link_up`` high and send no EIDLE. After it both ends must reach
+       L1 within 4 × ``L1_HS_TIMEOUT``, and the negotiation must run only
+       once the port is back in L0 after ``CMD.WAKE``. In the responder case
+       the outcome may change once, from no entry to an entry that A
+       abandons within 8 cycles of its WACK, with four spacings on each
+       side, and A must never send L1REQ after the WREQ has reached it. No
+       port may send WREQ while its ``ll_link_up`` is low, the width change
+       must complete at the model's widths, ``IRQ_STATUS`` bits 6 and 8 must
+       match the outcome, and every flit must be delivered once and in
+       order. The runs are marked known while the design takes both the
+       entry and the negotiation when they meet.
    * - ``test_l1_reset``
      - ``reset_while_peer_in_l1``
      - A reset of port A or B while the other is in L1. The other stays in
