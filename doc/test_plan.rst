@@ -387,8 +387,7 @@ Tests
        port may send WREQ while its ``ll_link_up`` is low, the width change
        must complete at the model's widths, ``IRQ_STATUS`` bits 6 and 8 must
        match the outcome, and every flit must be delivered once and in
-       order. The runs are marked known while the design takes both the
-       entry and the negotiation when they meet.
+       order.
    * - ``test_l1_reset``
      - ``reset_while_peer_in_l1``
      - A reset of port A or B while the other is in L1. The other stays in

@@ -49,7 +49,7 @@ L1_IDLE_MAX = (1 << 19) - 1
 
 CASES = ["answerer", "requester", "responder"]
 
-# set-up of the two failing runs
+# pair set-up
 IDLE_A = 300
 IDLE_B = {"answerer": 700, "requester": L1_IDLE_MAX, "responder": L1_IDLE_MAX}
 HS_TIMEOUT = 200
