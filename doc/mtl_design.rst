@@ -175,7 +175,9 @@ a flush.
 Besides ``rsp_ready``, the requester gives the receive unit ``rsp_room``,
 which is high when there is no flush, the response register can load and
 no local answer has the next turn. It does not look at the message, so the
-tag look-up stays off ``m_rx_ready``. Whenever a response is presented,
+tag look-up stays off ``m_rx_ready``. Whether any TIMEOUT or LINK_RESET
+mark is set is kept in two flops, loaded from the marks' next values, so
+the OR of 256 marks is off that path too. Whenever a response is presented,
 ``rsp_room`` high means that ``rsp_ready`` is high as well. A response that
 is dropped can also be taken while ``rsp_room`` is low.
 
@@ -648,7 +650,8 @@ simulation.
        one, one load of the response register per cycle with the right
        class of status, no class loading twice in a row while the other
        waits, ``rsp_room`` high only with ``rsp_ready`` for a presented
-       response, and each event one cycle after its cause.
+       response, each event one cycle after its cause, and the registered
+       any-mark flags equal to the OR of their mark sets.
    * - ``olv_mtl_tx_checker``
      - ``s_tx_valid`` only with ``s_tx_ready`` and the VC's credit, no
        empty flit, slot 0 typed and empty slots zero, one owner of the data

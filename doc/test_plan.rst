@@ -883,8 +883,8 @@ Every property below is also checked on every cycle of ``make test`` by a
 concurrent assertion in the checker bound into the same unit:
 ``olv_lpm_rx_flit_checker``, ``olv_lpm_rx_lane_checker``,
 ``olv_lpm_rx_vote_checker``, ``olv_lpm_tx_flow_checker``,
-``olv_lpm_width_flow_checker`` and ``olv_lpm_progress_checker`` (bound into
-``olv_lpm``). The request table of the power proof runs as the existing
+``olv_lpm_width_flow_checker``, ``olv_lpm_progress_checker`` and
+``olv_lpm_meet_checker`` (both bound into ``olv_lpm``). The request table of the power proof runs as the existing
 assertions of ``olv_lpm_power_checker``, and the answer rules as its
 assertions ``l1_tie1_keeps_request``, ``l1_ack_after_request_to_winner``,
 ``l1_early_request_answered``, ``l1_equal_ties_leave`` and
@@ -958,7 +958,10 @@ its write, training results only in TRAINING) are not checked that way.
        follows the peer in L0s at the entry of a requested training keeps
        following, follows in TRAINING only while it still delivers, stops
        only on the exit or a receive fault, and has its checks on after an
-       exit aligned in training (and a cover reaches that case).
+       exit aligned in training (and a cover reaches that case). The first
+       cycle of L1_ENTRY has no WREQ or width response requested and no
+       receive lane woken, so no negotiation started in the entry cycle
+       (``a_no_entry_at_width_start`` in simulation).
      - PDR, unbounded
      - The retraining unit (results and width loads only in TRAINING) and
        the receive path (messages free). ``L1_HS_TIMEOUT`` 1 to 4,
