@@ -1009,10 +1009,12 @@ its write, training results only in TRAINING) are not checked that way.
        next response granted is L1NAK reason 4. It goes to L0, unless a
        retraining request or receive fault before the commit point, or
        ``ENABLE`` cleared, takes it to TRAINING or DISABLED in that cycle,
-       which the specification puts first. The cover task reaches an L1REQ
-       that arrives while our own waits for its grant, and one that arrives
-       in its grant cycle with ``TIE_BREAK`` 1, answered with L1ACK at ``TIE_BREAK`` 0,
-       and answered with L1NAK reason 4 in L0 for equal values.
+       which the specification puts first. No width block or flit can be
+       pending in L1_ENTRY, so our own L1REQ is granted in the cycle it is
+       requested, and no L1REQ of the peer arrives while it waits. The cover
+       task reaches an L1REQ that arrives in the grant cycle with
+       ``TIE_BREAK`` 1, answered with L1ACK at ``TIE_BREAK`` 0, and answered
+       with L1NAK reason 4 in L0 for equal values.
      - PDR, unbounded
      - As above. ``TIE_BREAK`` is held from the last cycle before the entry
        to its end, because the specification does not say when a write

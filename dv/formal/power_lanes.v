@@ -684,13 +684,17 @@ module power_lanes #(
       // cleared, may end the entry in that cycle and drop the L1NAK.
       if (clash_last) assert (in_l0 || in_training || in_disabled);
       if (nak_due && resp_grant) assert (nak4_grant);
+
+      // No width block or flit can be pending in L1_ENTRY, so our L1REQ is
+      // granted in the cycle it is requested, and no L1REQ of the peer can
+      // arrive in between.
+      if (in_entry && preq_req && preq_msg[`OLV_F_TYPE] == `OLV_BT_L1REQ) assert (req_grant);
     end
   end
 
-  // an L1REQ while ours waits for its grant, and in its grant cycle
+  // an L1REQ in the grant cycle of ours
   always @(*) begin
     if (started && rst_n) begin
-      cover (in_entry && rx_l1req && !sent_now && preq_req && preq_msg[`OLV_F_TYPE] == `OLV_BT_L1REQ);
       cover (coincidence && cfg_tie_break && !peer_tie);
       cover (in_entry && coincided && ack_grant);
       cover (clash_coincided && in_l0 && nak4_grant);
