@@ -566,7 +566,7 @@ class Sweep:
                 else:
                     problems.append("outcome %s, expected %s" % (attempt.outcome, expected))
             if attempt.outcome in (early, late):
-                bench.cover(self.cover_name(attempt.outcome))
+                self.record_cover(bench, attempt.outcome)
             bench.log.info("spacing %+3d: %s, IRQ_STATUS %s%s", spacing, attempt.outcome,
                            {key: "0x%03x" % value for key, value in attempt.irq.items()},
                            "; " + "; ".join(problems) if problems else "")
@@ -576,18 +576,21 @@ class Sweep:
                 failures.append("spacing %+d: %s" % (spacing, text))
         return failures
 
-    def cover_name(self, outcome):
+    def record_cover(self, bench, outcome):
         if self.case == "answerer":
             if outcome == "width":
-                return "negotiation start against a received L1REQ, L1NAK"
-            return "negotiation start against a received L1REQ, L1 first"
-        if self.case == "requester":
+                bench.cover("negotiation start against a received L1REQ, L1NAK")
+            else:
+                bench.cover("negotiation start against a received L1REQ, L1 first")
+        elif self.case == "requester":
             if outcome == "width":
-                return "negotiation start against the L1 idle expiry, no entry"
-            return "negotiation start against the L1 idle expiry, L1 first"
-        if outcome == "width":
-            return "WREQ against the L1 idle expiry, no entry"
-        return "WREQ against the L1 idle expiry, entry abandoned"
+                bench.cover("negotiation start against the L1 idle expiry, no entry")
+            else:
+                bench.cover("negotiation start against the L1 idle expiry, L1 first")
+        elif outcome == "width":
+            bench.cover("WREQ against the L1 idle expiry, no entry")
+        else:
+            bench.cover("WREQ against the L1 idle expiry, entry abandoned")
 
 
 @cocotb.test()
