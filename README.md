@@ -117,12 +117,12 @@ make target named beside it.
 | Downshift, `s_tx_ready` low beyond the flit in progress | 8 cycles | 2 cycles | `make test` |
 | Upshift, WACK at the receive lanes to the first new-width word | 16 cycles | 8 cycles | `make test` |
 | L0s exit, flit presented to its first word on the lanes | P0s exit latency + FTS count + 8 (36 and 37 cycles in the two runs) | 30 and 31 cycles | `make test` |
-| Self-checking tests, four shipped builds and a mixed pair | all pass | 1,125 passed, 0 failed (94 runs), and 2 cases failing in the 2 runs marked known, 1 in each of the known runs of `test_soak` (see Known issues) | `make test` |
+| Self-checking tests, four shipped builds and a mixed pair | all pass | 1,164 passed, 0 failed (101 runs), and 2 cases failing in the 2 runs marked known, 1 in each of the known runs of `test_soak` (see Known issues) | `make test` |
 | Line coverage of `rtl/olv_lpm*.v` | 90 % | 98.9 % (730 of 738), lowest file `olv_lpm_width.v` at 94.5 % | `make coverage` |
 | Branch coverage of `rtl/olv_lpm*.v` | 90 % | 98.6 % (420 of 426), lowest file `olv_lpm_power_l1.v` at 93.5 % | `make coverage` |
-| Cover points (checker `cover property` and testbench) | every one hit | 29 of 29 checker points and 20 of 20 testbench points hit, nothing excluded | `make coverage` |
+| Cover points (checker `cover property` and testbench) | every one hit | 29 of 29 checker points and 26 of 26 testbench points hit, nothing excluded | `make coverage` |
 | Formal proofs | every one passes | 17 of 17 jobs pass: 10 unbounded proofs (PDR or k-induction) and 7 cover tasks | `make formal` |
-| Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent (m17, m22, m30, m98), none waived; rows m04, m12, m24 and m31 left the count because their lines were rewritten, removed or moved to a text that is not unique, and m31, m98, m99 and m100 were drawn in their place | `make mutants` |
+| Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 27 killed, 4 proved equivalent (m17, m22, m30, m98), none waived; rows m04, m12, m24 and m31 left the count because their lines were rewritten, removed or moved to a text that is not unique, and m31, m98, m99 and m100 were drawn in their place; m101 was added by hand, outside the draw, for the guard period | `make mutants` |
 | Setup WNS and TNS at WC, BC | 0 ps or more | +60.1 ps and 0 ps at WC, +247.3 ps and 0 ps at BC | `make pnr` |
 | Hold WNS at WC, BC | 0 ps or more | +11.1 ps at WC, +15.4 ps at BC | `make pnr` |
 | Routing | every net routed, no router DRC violation | 52,222 nets routed, none open, 0 violations | `make pnr` |
@@ -878,10 +878,11 @@ whole when the step ends. A failing step fails CI, and the other steps
 still run to their end.
 
 `.ci/run` on a clean clone with an empty HOME passed on 8 cores, its make
-line ending after 1,093 s (18 minutes), within the aim of half an hour,
-with nothing else running on the machine. The longest single jobs are the
-planted-fault proofs of m76 (424 s) and m45 (268 s), the planted-fault step
-took 777 s in all, and the test step's runs 1,085 s.
+line ending after 1,103 s (18 minutes), within the aim of half an hour,
+with another simulation job on the machine for its first few minutes. The
+longest single jobs are the planted-fault proofs of m76 (415 s) and m45
+(247 s), the planted-fault step took 725 s in all, and the test step's runs
+1,025 s.
 An earlier measure with two jobs in place of N, before the Olivares-RPL
 proofs and Olivares-MTL were added, took 52 minutes, so a 2-core machine
 would pass CI's two-hour limit but not the half-hour aim.
