@@ -322,7 +322,9 @@ Link state, training and width
      - Lanes woken for an upshift on this end's transmit or receive side.
    * - ``width_busy``
      - width, power and regs
-     - A negotiation runs in either role, or the receiver is armed.
+     - A negotiation runs in either role or starts in this cycle (a start
+       of the initiator or a WREQ the responder takes), or the receiver is
+       armed.
    * - ``tx_l0s_state``, ``rx_l0s``
      - power, activity and regs
      - Transmit L0s substate, and the receiver following the peer in L0s.
