@@ -644,9 +644,18 @@ class Bench(BenchBase):
         port.ctrl |= CTRL_ENABLE
         await self.write(port, REG_CTRL, port.ctrl)
 
-    async def set_target(self, port, width):
+    @staticmethod
+    def put_target(port, width):
         port.ctrl = (port.ctrl & ~(3 << CTRL_TARGET_SHIFT)) | (width << CTRL_TARGET_SHIFT)
+
+    async def set_target(self, port, width):
+        self.put_target(port, width)
         await self.write(port, REG_CTRL, port.ctrl)
+
+    def set_target_at(self, port, width, cycle):
+        """TARGET_WIDTH by a write_at whose setup phase is in exactly this cycle."""
+        self.put_target(port, width)
+        self.write_at(port, cycle, REG_CTRL, port.ctrl)
 
     async def set_ctrl(self, port, value):
         port.ctrl = value

@@ -14,14 +14,12 @@ from olv_const import (
     BT_WREQ,
     CMD_WAKE,
     CTRL_L1_EN,
-    CTRL_TARGET_SHIFT,
     IRQ_L1_ABANDONED,
     IRQ_L1_ENTERED,
     LANES_OF_WIDTH,
     NAK_BUSY,
     REG_CMD,
     REG_CNT_RETRAIN,
-    REG_CTRL,
     REG_IRQ_STATUS,
     REG_L1_IDLE,
     WIDTH_X4,
@@ -179,10 +177,8 @@ class Sweep:
         self.bench.at(when - 1, lambda: self.write_target(when))
 
     def write_target(self, when):
-        port = self.initiator
-        port.ctrl = (port.ctrl & ~(3 << CTRL_TARGET_SHIFT)) | (NEW << CTRL_TARGET_SHIFT)
-        self.model.set_target(port.name, NEW)
-        self.bench.write_at(port, when, REG_CTRL, port.ctrl)
+        self.model.set_target(self.initiator.name, NEW)
+        self.bench.set_target_at(self.initiator, NEW, when)
 
     def spacing(self, attempt):
         if attempt.meet is None or attempt.write is None:

@@ -11,13 +11,11 @@ from olv_const import (
     BT_WREQ,
     CMD_WAKE,
     CTRL_L1_EN,
-    CTRL_TARGET_SHIFT,
     IRQ_L1_ABANDONED,
     IRQ_L1_ENTERED,
     LANES_OF_WIDTH,
     REG_CMD,
     REG_CNT_RETRAIN,
-    REG_CTRL,
     REG_IRQ_STATUS,
     REG_L1_IDLE,
     WIDTH_NAME,
@@ -179,10 +177,8 @@ class Sweep:
             self.bench.write_at(self.requester, when, REG_CMD, CMD_WAKE)
 
     def write_target(self, when):
-        port = self.initiator
-        port.ctrl = (port.ctrl & ~(3 << CTRL_TARGET_SHIFT)) | (self.new << CTRL_TARGET_SHIFT)
-        self.model.set_target(port.name, self.new)
-        self.bench.write_at(port, when, REG_CTRL, port.ctrl)
+        self.model.set_target(self.initiator.name, self.new)
+        self.bench.set_target_at(self.initiator, self.new, when)
 
     # set-up
 

@@ -18,7 +18,6 @@ from olv_const import (
     PS_P0S,
     REG_CMD,
     REG_CNT_RETRAIN,
-    REG_CTRL,
     REG_IRQ_STATUS,
     WIDTH_X2,
     WIDTH_X4,
@@ -318,8 +317,7 @@ class Soak:
         return lane
 
     def target_at(self, port, cycle, width):
-        port.ctrl = (port.ctrl & ~(3 << 4)) | (width << 4)
-        self.bench.write_at(port, cycle - 1, REG_CTRL, port.ctrl)
+        self.bench.set_target_at(port, width, cycle - 1)
 
     # traffic
 

@@ -7,8 +7,6 @@ from olv_const import (
     BT_WACK,
     BT_WNAK,
     BT_WREQ,
-    CTRL_TARGET_SHIFT,
-    REG_CTRL,
     WIDTH_NAME,
     WIDTH_X2,
     WIDTH_X4,
@@ -135,8 +133,7 @@ async def upshift_in_downshift_guard(dut, initiator, offset):
         await bench.wait_until(lambda: first_after(port, BT_WREQ, start, width=WIDTH_X4)[0] is not None,
                                200, "downshift WREQ of port %s" % port.name)
         request, _ = first_after(port, BT_WREQ, start, width=WIDTH_X4)
-        port.ctrl = (port.ctrl & ~(3 << CTRL_TARGET_SHIFT)) | (WIDTH_X8 << CTRL_TARGET_SHIFT)
-        bench.write_at(port, request + delay, REG_CTRL, port.ctrl)
+        bench.set_target_at(port, WIDTH_X8, request + delay)
         await bench.wait_until(lambda: bench.cycle > request + delay + 2, delay + 10, "upshift write")
         model.width_change(port.name, WIDTH_X8)
 
