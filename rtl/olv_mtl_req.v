@@ -94,32 +94,33 @@ module olv_mtl_req #(
 
   localparam [LIMIT_W-1:0] LIMIT_MAX = {LIMIT_W{1'b1}};
 
-  // Lowest set bit, one-hot, by a prefix OR in log steps. The two's
-  // complement form becomes a 256-bit carry chain in synthesis.
-  function [NUM_TAGS-1:0] lowest_one;
+  // Lowest set bit as {any, index}, by a tree of priority encoders. A node
+  // with nothing set gives index 0, so its lower index bits need no select.
+  function [TAG_W:0] lowest_index;
     input [NUM_TAGS-1:0] bits;
-    reg     [NUM_TAGS-1:0] below;
-    integer                span;
+    reg     [      NUM_TAGS-1:0] found;
+    reg     [NUM_TAGS*TAG_W-1:0] index;
+    reg                          low_found;
+    reg                          high_found;
+    reg     [         TAG_W-1:0] low_index;
+    reg     [         TAG_W-1:0] high_index;
+    integer                      level;
+    integer                      node;
     begin
-      below = bits << 1;
-      for (span = 1; span < NUM_TAGS; span = span * 2) begin
-        below = below | (below << span);
-      end
-      lowest_one = bits & ~below;
-    end
-  endfunction
-
-  // index of a one-hot vector
-  function [TAG_W-1:0] one_hot_index;
-    input [NUM_TAGS-1:0] one_hot;
-    integer tag;
-    begin
-      one_hot_index = {TAG_W{1'b0}};
-      for (tag = 0; tag < NUM_TAGS; tag = tag + 1) begin
-        if (one_hot[tag]) begin
-          one_hot_index = one_hot_index | tag[TAG_W-1:0];
+      found = bits;
+      index = {(NUM_TAGS * TAG_W) {1'b0}};
+      for (level = 0; level < TAG_W; level = level + 1) begin
+        for (node = 0; node < (NUM_TAGS >> (level + 1)); node = node + 1) begin
+          low_found = found[2*node];
+          high_found = found[2*node+1];
+          low_index = index[2*node*TAG_W+:TAG_W];
+          high_index = index[(2*node+1)*TAG_W+:TAG_W];
+          found[node] = low_found | high_found;
+          index[node*TAG_W+:TAG_W] = low_index | ({TAG_W{!low_found}} & high_index);
+          index[node*TAG_W+level] = !low_found && high_found;
         end
       end
+      lowest_index = {found[0], index[TAG_W-1:0]};
     end
   endfunction
 
@@ -138,6 +139,7 @@ module olv_mtl_req #(
   wire [NUM_TAGS*LIMIT_W-1:0] age_next;
   wire [        NUM_TAGS-1:0] timeout_marked;
   wire [        NUM_TAGS-1:0] free_tags;
+  wire [             TAG_W:0] alloc_found;
   wire [        NUM_TAGS-1:0] alloc_one_hot;
   wire [           TAG_W-1:0] alloc_tag;
   wire                        free_any;
@@ -200,6 +202,9 @@ module olv_mtl_req #(
   wire                        reset_any;
   wire                        timeout_any;
   wire                        tag_wait;
+  wire [             TAG_W:0] reset_found;
+  wire [             TAG_W:0] timeout_found;
+  wire [             TAG_W:0] local_found;
   wire [        NUM_TAGS-1:0] local_one_hot;
   wire [           TAG_W-1:0] local_tag;
   wire [            ID_W-1:0] local_tag_id;
@@ -312,8 +317,9 @@ module olv_mtl_req #(
   // tag free list
   assign free_tags = ~(outstanding_reg | quarantined_reg);
   assign free_any = |free_tags;
-  assign alloc_one_hot = lowest_one(free_tags);
-  assign alloc_tag = one_hot_index(alloc_one_hot);
+  assign alloc_found = lowest_index(free_tags);
+  assign alloc_tag = alloc_found[TAG_W-1:0];
+  assign alloc_one_hot = {{(NUM_TAGS - 1) {1'b0}}, alloc_found[TAG_W]} << alloc_tag;
 
   // request message
   always @(*) begin
@@ -392,8 +398,11 @@ module olv_mtl_req #(
   assign reset_any = reset_any_reg;
   assign timeout_any = timeout_any_reg;
   assign tag_wait = reset_any || timeout_any;
-  assign local_one_hot = reset_any ? lowest_one(reset_mark_reg) : lowest_one(timeout_mark_reg);
-  assign local_tag = one_hot_index(local_one_hot);
+  assign reset_found = lowest_index(reset_mark_reg);
+  assign timeout_found = lowest_index(timeout_mark_reg);
+  assign local_found = reset_any ? reset_found : timeout_found;
+  assign local_tag = local_found[TAG_W-1:0];
+  assign local_one_hot = {{(NUM_TAGS - 1) {1'b0}}, local_found[TAG_W]} << local_tag;
   assign local_tag_id = id_table[local_tag*ID_W+:ID_W];
 
   // response register arbitration
