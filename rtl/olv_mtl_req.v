@@ -87,6 +87,7 @@ module olv_mtl_req #(
   localparam [OP_W-1:0] OP_WRITE = `OLV_MTL_OP_WRITE;
   localparam [OP_W-1:0] OP_ATOMIC = `OLV_MTL_OP_ATOMIC;
 
+  localparam [STATUS_W-1:0] ST_OK = `OLV_MTL_ST_OK;
   localparam [STATUS_W-1:0] ST_BAD_REQUEST = `OLV_MTL_ST_BAD_REQUEST;
   localparam [STATUS_W-1:0] ST_LINK_DOWN = `OLV_MTL_ST_LINK_DOWN;
   localparam [STATUS_W-1:0] ST_TIMEOUT = `OLV_MTL_ST_TIMEOUT;
@@ -210,9 +211,9 @@ module olv_mtl_req #(
   wire [            ID_W-1:0] local_tag_id;
 
   // one answer to s_req waiting for the response register
-  reg                         answer_valid_reg;
   reg  [            ID_W-1:0] answer_id_reg;
   reg  [        STATUS_W-1:0] answer_status_reg;
+  wire                        answer_valid;
   wire                        answer_leave;
 
   // response register and its two classes
@@ -236,8 +237,8 @@ module olv_mtl_req #(
   reg  [        STATUS_W-1:0] local_status;
 
   // events
-  reg                         ev_bad_request_reg;
-  reg                         ev_link_down_reg;
+  reg                         answer_event_reg;
+  wire [        STATUS_W-1:0] answer_event_status;
   reg                         ev_timeout_reg;
   reg                         ev_late_reg;
   reg                         ev_bad_response_reg;
@@ -305,12 +306,12 @@ module olv_mtl_req #(
   assign send_ok = free_any && !tl_flushed;
 
   assign msg_valid = rst_n && s_req_valid && !answer_here && send_ok;
-  assign s_req_ready = rst_n && (answer_here ? (!answer_valid_reg || answer_leave) :
+  assign s_req_ready = rst_n && (answer_here ? (!answer_valid || answer_leave) :
                                  (send_ok && msg_ready));
   // The two kinds of acceptance are formed apart, so that a local answer
   // into the response register never waits on the packer's ready, which
   // comes late from the memory's response tag through the completer.
-  assign accept_answer = rst_n && s_req_valid && answer_here && (!answer_valid_reg || answer_leave);
+  assign accept_answer = rst_n && s_req_valid && answer_here && (!answer_valid || answer_leave);
   assign accept_send = rst_n && s_req_valid && !answer_here && send_ok && msg_ready;
   assign accept = accept_answer || accept_send;
 
@@ -411,7 +412,7 @@ module olv_mtl_req #(
   // straight into the register only when nothing else waits for it.
   assign out_load = !out_valid_reg || m_rsp_ready;
   assign link_wait = rsp_valid && rsp_deliverable && !tl_flushed;
-  assign local_wait = tag_wait || answer_valid_reg;
+  assign local_wait = tag_wait || answer_valid;
   assign link_win = link_wait && (!local_wait || !prefer_local_reg);
   assign local_win = local_wait && !link_win;
   assign bypass = accept_answer && !local_wait && !link_wait;
@@ -428,7 +429,7 @@ module olv_mtl_req #(
     end else if (timeout_any) begin
       local_id = local_tag_id;
       local_status = ST_TIMEOUT;
-    end else if (answer_valid_reg) begin
+    end else if (answer_valid) begin
       local_id = answer_id_reg;
       local_status = answer_status_reg;
     end else begin
@@ -437,20 +438,23 @@ module olv_mtl_req #(
     end
   end
 
+  // An empty slot holds ST_OK, which no local answer carries, so the status
+  // also tells whether an answer waits.
+  assign answer_valid = (answer_status_reg != ST_OK);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      answer_valid_reg <= 1'b0;
+      answer_status_reg <= ST_OK;
     end else if (accept_answer && !load_bypass) begin
-      answer_valid_reg <= 1'b1;
+      answer_status_reg <= answer_status;
     end else if (answer_leave) begin
-      answer_valid_reg <= 1'b0;
+      answer_status_reg <= ST_OK;
     end
   end
 
   always @(posedge clk) begin
     if (accept_answer && !load_bypass) begin
       answer_id_reg <= s_req_id;
-      answer_status_reg <= answer_status;
     end
   end
 
@@ -583,16 +587,14 @@ module olv_mtl_req #(
   // events
   always @(posedge clk) begin
     if (!rst_n) begin
-      ev_bad_request_reg <= 1'b0;
-      ev_link_down_reg <= 1'b0;
+      answer_event_reg <= 1'b0;
       ev_timeout_reg <= 1'b0;
       ev_late_reg <= 1'b0;
       ev_bad_response_reg <= 1'b0;
       ev_request_reg <= 1'b0;
       ev_response_reg <= 1'b0;
     end else begin
-      ev_bad_request_reg <= accept_answer && request_bad;
-      ev_link_down_reg <= accept_answer && !request_bad && link_down;
+      answer_event_reg <= accept_answer;
       ev_timeout_reg <= (load_local || load_bypass) && (local_status == ST_TIMEOUT);
       ev_late_reg <= rsp_late;
       ev_bad_response_reg <= rsp_bad;
@@ -601,8 +603,12 @@ module olv_mtl_req #(
     end
   end
 
-  assign ev_bad_request = ev_bad_request_reg;
-  assign ev_link_down = ev_link_down_reg;
+  // One flop marks an answer to s_req taken in the last cycle. That answer
+  // now waits in the answer slot, or went straight into the response
+  // register if the slot is empty, so its status gives the event.
+  assign answer_event_status = answer_valid ? answer_status_reg : out_status_reg;
+  assign ev_bad_request = answer_event_reg && (answer_event_status == ST_BAD_REQUEST);
+  assign ev_link_down = answer_event_reg && (answer_event_status == ST_LINK_DOWN);
   assign ev_timeout = ev_timeout_reg;
   assign ev_late = ev_late_reg;
   assign ev_bad_response = ev_bad_response_reg;

@@ -37,6 +37,8 @@ module olv_mtl_req_checker #(
     input logic                          rsp_room,
     input logic [   `OLV_MTL_SLOT_W-1:0] rsp_header,
     input logic                          busy,
+    input logic                          ev_bad_request,
+    input logic                          ev_link_down,
     input logic                          ev_timeout,
     input logic                          ev_late,
     input logic                          ev_bad_response,
@@ -55,7 +57,7 @@ module olv_mtl_req_checker #(
     input logic                          answer_here,
     input logic [ `OLV_MTL_STATUS_W-1:0] answer_status,
     input logic                          wait_expired,
-    input logic                          answer_valid_reg,
+    input logic                          answer_valid,
     input logic                          link_wait,
     input logic                          local_wait,
     input logic                          load_link,
@@ -234,10 +236,22 @@ module olv_mtl_req_checker #(
   a_bypass_alone :
   assert property (load_bypass |-> !link_wait && !local_wait && accept_answer);
 
+  // an empty answer slot holds ST_OK, so no answer may carry it
+  a_answer_status :
+  assert property (answer_here |-> answer_status != `OLV_MTL_ST_OK);
+
   a_answer_room :
-  assert property (accept_answer && !load_bypass |-> !answer_valid_reg || (load_local && !load_tag));
+  assert property (accept_answer && !load_bypass |-> !answer_valid || (load_local && !load_tag));
 
   // events
+  a_ev_bad_request :
+  assert property (settled |-> ev_bad_request == $past(accept_answer &&
+      answer_status == `OLV_MTL_ST_BAD_REQUEST));
+
+  a_ev_link_down :
+  assert property (settled |-> ev_link_down == $past(accept_answer &&
+      answer_status == `OLV_MTL_ST_LINK_DOWN));
+
   a_ev_request :
   assert property (settled |-> ev_request == $past(accept_send));
 
@@ -291,7 +305,7 @@ module olv_mtl_req_checker #(
   cover property (link_wait && local_wait && (!m_rsp_valid || m_rsp_ready));
 
   c_answer_waits :
-  cover property (s_req_valid && answer_here && answer_valid_reg && !s_req_ready);
+  cover property (s_req_valid && answer_here && answer_valid && !s_req_ready);
 
   c_bypass :
   cover property (load_bypass);
@@ -338,6 +352,8 @@ bind olv_mtl_req olv_mtl_req_checker #(
     .rsp_room        (rsp_room),
     .rsp_header      (rsp_header),
     .busy            (busy),
+    .ev_bad_request  (ev_bad_request),
+    .ev_link_down    (ev_link_down),
     .ev_timeout      (ev_timeout),
     .ev_late         (ev_late),
     .ev_bad_response (ev_bad_response),
@@ -356,7 +372,7 @@ bind olv_mtl_req olv_mtl_req_checker #(
     .answer_here     (answer_here),
     .answer_status   (answer_status),
     .wait_expired    (wait_expired),
-    .answer_valid_reg(answer_valid_reg),
+    .answer_valid    (answer_valid),
     .link_wait       (link_wait),
     .local_wait      (local_wait),
     .load_link       (load_link),
