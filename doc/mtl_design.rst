@@ -101,10 +101,15 @@ Requester
 
 The requester keeps per-tag state as four bit vectors, so that finding a
 free tag, the lowest pending LINK_RESET or the lowest pending TIMEOUT is a
-search for the lowest set bit over ``NUM_TAGS`` bits. The search ORs every
-bit into all the bits above it in log steps (eight for 256 tags) and keeps
-the set bit with nothing below it. We do not use the two's complement form
-(``bits & -bits``), because synthesis builds it as a 256-bit carry chain.
+search for the lowest set bit over ``NUM_TAGS`` bits. The search is a
+binary tree of priority encoders, eight levels for 256 tags, that gives the
+index of the lowest set bit and whether any bit is set. Each node takes the
+lower half's index when that half has a bit set and the upper half's
+otherwise, and adds one index bit. An empty half gives index 0, so the lower
+index bits need only an AND and an OR. Where the tags need a one-hot select
+(the allocation and the local answer), it is decoded from the index. We do
+not use the two's complement form (``bits & -bits``), because synthesis
+builds it as a 256-bit carry chain.
 
 A tag is FREE when neither ``outstanding_reg`` nor ``quarantined_reg`` is
 set. The local ID and operation of a tag sit in a small register per tag,
@@ -139,8 +144,9 @@ multiplexer.
      - 3
      - Ticks that the request on ``s_req`` has waited.
    * - ``answer_*_reg``
-     - 14
-     - The holding place for one local answer to ``s_req``.
+     - 13
+     - The holding place for one local answer to ``s_req``. An empty place
+       holds status OK, which no local answer carries.
    * - ``out_*_reg``
      - 2,062
      - The response register that drives ``m_rsp``. Its data part loads
@@ -386,7 +392,7 @@ its answer is taken, and the next head loads a cycle later.
 The entry handed out is registered. A new one is chosen in the cycle the
 current one is taken, and in every cycle while none is handed out. The
 choice is the lowest entry that is free before this cycle's memory response,
-other than the one taken now, found by a prefix OR like the requester's. The
+other than the one taken now, found by a prefix OR. The
 search reads only flops. When it finds nothing, the entry whose memory
 response is taken in this cycle goes next, through a multiplexer after the
 search, because ``s_mem_rsp_tag`` arrives too late to go through the search
@@ -510,11 +516,10 @@ corner, meets the clock with a worst setup slack of +36.2 ps. The boundary
 ports are constrained to the split in the Integration rules of the
 Olivares-MTL interface specification (``s_tx_ready`` arrives by 1,350 ps,
 ``s_tx_valid`` and ``s_tx_data`` are due by 1,425 ps). The worst path is
-``s_tx_ready`` to ``s_tx_valid`` through two cells. ``m_rx_ready[0]`` and
-``m_rx_ready[1]`` meet their boundary budget with 205 ps and 206 ps to
-spare, their worst paths starting at ``rst_n`` and ``tl_flushed``. The free
-entry registers, which missed the clock by 169 ps while ``s_mem_rsp_tag``
-went through the search, now have 723 ps to spare (``free_valid_reg``, from
+``s_tx_ready`` to ``s_tx_valid`` through two cells. ``m_rx_ready[0]``
+meets its boundary budget with 185.6 ps to spare, on a path from ``rst_n``,
+and ``m_rx_ready[1]`` with 286.4 ps, on a path from ``tl_flushed``. The free
+entry registers have 808.2 ps to spare (``free_valid_reg``, from
 ``s_mem_rsp_tag``). The layout estimate in the same report misses the clock
 by 37 ps.
 
@@ -530,38 +535,38 @@ Area
      - Where the flops are
    * - ``olv_mtl_req``
      - 6,967
-     - 27,848
+     - 26,962
      - ID and operation table 3,072, per-tag state and ages 1,792,
        response register 2,062
    * - ``olv_mtl_rx``
      - 4,792
-     - 9,776
+     - 9,774
      - Two flit registers, less header bits never read
    * - ``olv_mtl_tx``
      - 2,750
-     - 7,789
+     - 7,790
      - Eight header slots and the data field, less bits that are always
        zero
    * - ``olv_mtl_cpl``
      - 2,383
-     - 6,058
+     - 6,021
      - Issue stage, 2,304 of it data and mask
    * - ``olv_mtl_hazard``
      - 2,081
-     - 8,770
+     - 8,822
      - 64 entries of 31 bits, the staged copy and conflict vector
    * - ``olv_mtl_regs``
      - 337
-     - 1,574
+     - 1,586
      - Settings, interrupt bits, twelve 16-bit counters and the registered
        events and drops
    * - ``olv_mtl`` (top)
      - 0
-     - 70
-     - None. Its cells are buffers and the OR of the two drops.
+     - 71
+     - None. Its cells are buffers, a tie cell and the OR of the two drops.
    * - Total
      - 19,310
-     - 61,885
+     - 61,026
      -
 
 The budget of the architecture plan (under 16,000 flops and 45,000 cells)

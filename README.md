@@ -694,7 +694,7 @@ flit every cycle and `PACK_WAIT` 4.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
-| Logic, ASAP7 | under 45,000 cells and 16,000 flops | 62,655 cells, 19,312 flops, not met (see Known issues) | `make synth-mtl` |
+| Logic, ASAP7 | under 45,000 cells and 16,000 flops | 61,026 cells, 19,310 flops, not met (see Known issues) | `make synth-mtl` |
 | Setup slack after synthesis, slow corner, 3,125 ps | 0 ps or more | +36.2 ps, worst path `s_tx_ready` to `s_tx_valid` through two cells, with the ports at the split of the interface specification (the synthesis tool's own layout estimate misses by 37 ps) | `make synth-mtl` |
 | One-way 256-byte writes, flits with data | at least 97 % | 100.0 % | `make test` |
 | One-way 256-byte reads, flits with data | at least 97 % | 100.0 % | `make test` |
@@ -707,19 +707,19 @@ flit every cycle and `PACK_WAIT` 4.
 | Writes with 3 credits per VC (review row M1) | 1 flit a cycle | 1.00, all with data | `make test` |
 | Self-checking tests, pair, unit and stack benches | all pass | 211 passed, 0 failed, none marked known (41 runs of the pair and unit benches), and 4 passed in the 2 runs of the stack bench of two complete ports | `make test` |
 | Murphi models | pass within five minutes each | `mtl_issue` 251,902 states, `mtl` 394,592, `mtl_order` 691,172, `mtl_m1` 19,041, 2 min 31 s in all; the copies without the two-credit rule, the conflict-vector rules and the `mem_idle` rule fail | `make model` |
-| Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 28 killed, 2 proved equivalent (m76, m92), none waived (rows m65 to m94)  | `make mutants` |
+| Planted faults (30 one-line faults, deliberate test bugs) | each killed or proved equivalent, at most two waived | 28 killed, 2 proved equivalent (m76, m92), none waived (rows m65 to m94 and m102; m69 left the count because its line was removed, and m102 was drawn in its place) | `make mutants` |
 
 Synthesis per unit (`make synth-mtl`, ASAP7 RVT, slow corner):
 
 | Unit | Cells | Flops |
 |---|---|---|
-| Requester (`olv_mtl_req`) | 28,603 | 6,969 |
-| Receive (`olv_mtl_rx`) | 9,778 | 4,792 |
-| Hazard table (`olv_mtl_hazard`) | 8,771 | 2,081 |
-| Transmit packer (`olv_mtl_tx`) | 7,786 | 2,750 |
-| Completer (`olv_mtl_cpl`) | 6,073 | 2,383 |
-| Register file (`olv_mtl_regs`) | 1,572 | 337 |
-| Top | 72 | 0 |
+| Requester (`olv_mtl_req`) | 26,962 | 6,967 |
+| Receive (`olv_mtl_rx`) | 9,774 | 4,792 |
+| Hazard table (`olv_mtl_hazard`) | 8,822 | 2,081 |
+| Transmit packer (`olv_mtl_tx`) | 7,790 | 2,750 |
+| Completer (`olv_mtl_cpl`) | 6,021 | 2,383 |
+| Register file (`olv_mtl_regs`) | 1,586 | 337 |
+| Top | 71 | 0 |
 
 The flops above the plan's estimate of about 14,300 are the requester's
 2,048-bit response data register, the completer's copy of a request's data
@@ -729,28 +729,27 @@ and mask in its issue stage (2,304 flops) and the per-tag state, which is
 `make synth-port` synthesizes one whole port, Olivares-MTL over
 Olivares-RPL over Olivares-LPM joined by name in `syn/olv_port.v`, with the
 RPL's RAMs as macros, and times the paths between the blocks against the
-split of the interface specifications. On the release RTL it gives
-150,703 cells without the 49 macros and 32,014 flops, and meets setup by
-88.4 ps, on a path from `phy_tx_pstate` to the replay pointer of
-Olivares-RPL. Every boundary path from a block's own flops meets the split,
-and the target fails if one does not. `m_rx_ready` leaves Olivares-MTL by
-1,049.2 ps against its 1,250 ps, and the one nearest its split, `s_tx_data`,
-by 1,342.8 ps against 1,425.
+split of the interface specifications. It gives 146,557 cells without the
+49 macros and 32,008 flops, and meets setup by 50.9 ps, on a path from the
+receive unit's flit register through the link response's tag look-up to
+the requester's response ID. Every boundary path from a block's own flops
+meets the split, and the target fails if one does not. `m_rx_ready` leaves
+Olivares-MTL by 1,132.6 ps against its 1,250 ps, the nearest to its split
+of all the boundaries, and `s_tx_data` by 1,267.0 ps against 1,425.
 
 ### Known issues
 
 None of these loses, duplicates or reorders a request or a response that
 the interface specification says is delivered, and none is a hang.
 
-- The logic budget is missed: 62,655 cells and 19,312 flops against under
-  45,000 and 16,000 (`make synth-mtl`). Two attempts were made. The first
-  design is the figure above. The second dropped the requester's response
-  data register and read the data from the receive unit's VC 1 register
-  instead (55,787 cells, 17,327 flops), but then a flit of one READ_DATA
-  could arrive only every second cycle, which halved one-way read
-  throughput at `m_rsp` and gave 56 % data flits with both ports reading,
-  so it was not taken. The completer's copy of data and mask is what lets
-  it issue one request a cycle with its checks a cycle ahead.
+- The logic budget is missed (see Results). Two designs were synthesized.
+  The one kept gives the figures in Results. The other dropped the
+  requester's response data register and read the data from the receive
+  unit's VC 1 register instead (55,787 cells, 17,327 flops), but then a flit
+  of one READ_DATA could arrive only every second cycle, which halved
+  one-way read throughput at `m_rsp` and gave 56 % data flits with both
+  ports reading, so it was not taken. The completer's copy of data and mask
+  is what lets it issue one request a cycle with its checks a cycle ahead.
 - Both ports reading from each other put data in exactly 75.0 % of the
   flits, the limit, because a flit of header-only READs yields for
   `PACK_WAIT` cycles and then goes with three READs.
@@ -775,10 +774,13 @@ the interface specification says is delivered, and none is a hang.
   `CNT_LATE_RESPONSE` only in runs without a flush or a reset, and does not
   check the response port's turn-taking or the completer's entry choice,
   which the units' benches and checkers do.
-- In `make synth-port`, paths from `rst_n` through the gates that hold
-  `m_rx_ready` low in reset reach the boundary at 1,340.1 ps, after the
-  split's 1,250 ps. The reset is left untimed until it is buffered in
-  layout, so the target reports these paths and does not fail on them.
+- In `make synth-port`, paths from `rst_n` through the gates that hold a
+  boundary signal low in reset reach three boundaries after their split:
+  `m_rx_ready` at 1,534.6 ps against 1,250, and Olivares-LPM's `m_rx_valid`
+  at 1,164.2 ps and its link-layer signals (`ll_quiesce_req`,
+  `ll_link_up`, `ll_rx_drop`) at 1,122.2 ps against 1,100. The reset is
+  left untimed until it is buffered in layout, so the target reports these
+  paths and does not fail on them.
 - The stack bench sends no malformed flits, reaches no completion timeout
   and runs no RAM macro build. It treats a flush at either end as losing
   every payload still on the way in both directions, which holds because
